@@ -1,0 +1,48 @@
+# Roblin-ECG build and test
+
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+VERILATOR ?= verilator
+VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -j $(JOBS) \
+  -CFLAGS -O1 -CFLAGS -fno-var-tracking
+
+TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
+
+.PHONY: all lint test elab model mutants synth pnr clean tb sim
+
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f rtl/rbl_sim.f rtl/lint.vlt --top-module rbl_top
+	slang --quiet -f rtl/rbl_sim.f --top rbl_top
+
+elab:
+	yosys -q -s syn/elab.ys -l $(BUILD)/elab.log
+
+test:
+	BUILD=$(BUILD) SEED=$(SEED) PYTHON=$(PYTHON) bash scripts/run_tests.sh
+
+# Build one testbench: make tb TB=tb_regs
+tb: $(BUILD)/$(TB)/V$(TB)
+
+$(BUILD)/%/V%: FORCE
+	@mkdir -p $(BUILD)/$*
+	$(VERILATOR) $(VERILATOR_FLAGS) -f rtl/rbl_sim.f -f $(call TB_FLIST,$*) \
+	  --top-module $* -Mdir $(BUILD)/$* -o V$* > $(BUILD)/$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
+
+# Run one testbench: make sim TB=tb_regs ARGS=+test=basic
+sim: tb
+	$(BUILD)/$(TB)/V$(TB) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS)
+
+mutants:
+	BUILD=$(BUILD) bash scripts/mutants.sh run
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

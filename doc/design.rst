@@ -1,0 +1,206 @@
+Roblin-ECG design
+=================
+
+Roblin-ECG is one synchronous block on a single 8.192 MHz clock (``clk_i``)
+with one active-low asynchronous reset (``rst_ni``) and a soft reset register
+bit. Every unit is time-multiplexed against a fixed schedule: a modulator bit
+arrives every 16 cycles, a 16 kHz sample every 512 cycles and a 1 kHz output
+sample, called a tick, every 8,192 cycles. The unit sections that follow this
+page give each algorithm bit-exactly. This page gives the schedule, the
+messages between units and the rules that span units.
+
+Block diagram
+-------------
+
+::
+
+   mod_data_i --> decimator --1 kHz--> cond_engine --> signal_quality --tick bus--+--> qrs_detector --fiducial, watermark--> beat_tracker
+                     |                                                            |         |                                   |   ^
+                     +--16 kHz (pacer path, not built)                            |         +--> rsync_o                 post    |   | verdict
+                                                                                  +--> lifting_engine (history RAM) <--reads--+   v   |
+                                                                                                                      tree_engine <--nodes-- model_store <--AXI R
+                                                                                            beat_tracker --beat--> record_writer --AXI AW/W/B-->
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Job
+   * - ``u_regs``
+     - ``rbl_regs``
+     - APB4 registers, 48-bit tick timebase, interrupts, soft reset sequence
+   * - ``u_decimator``
+     - ``rbl_decimator``
+     - modulator clock, input capture, CIC per lead, shared FIR engine
+   * - ``u_cond_engine``
+     - ``rbl_cond_engine``
+     - delta-operator high-pass, notch and low-pass per lead
+   * - ``u_signal_quality``
+     - ``rbl_signal_quality``
+     - lead-off, saturation, flat line and muscle noise flags
+   * - ``u_qrs_detector``
+     - ``rbl_qrs_detector``
+     - QRS detection, fiducials, search-back, watermark, R-sync
+   * - ``u_lifting_engine``
+     - ``rbl_lifting_engine``
+     - sample history and in-place LeGall 5/3 lifting
+   * - ``u_beat_tracker``
+     - ``rbl_beat_tracker``
+     - beat slots, features, beat records
+   * - ``u_tree_engine``
+     - ``rbl_tree_engine``
+     - boosted tree evaluation, verdicts in fiducial order
+   * - ``u_model_store``
+     - ``rbl_model_store``
+     - model banks, AXI loader, image checks, bank swap
+   * - ``u_record_writer``
+     - ``rbl_record_writer``
+     - AXI write manager and the three rings
+
+Tick schedule
+-------------
+
+The decimator raises ``sample_valid_o`` once per tick. In that cycle the
+timebase register holds the index of the new tick and increments after it.
+The conditioning engine captures the timebase with the sample and runs its
+microprogram, which finishes within 1,024 cycles. Signal quality adds the
+flags and drives the tick bus one strobe per tick. The QRS detector and the
+lifting engine both start on the tick bus strobe. The lifting engine raises
+``done_valid_o`` with the tick index once every lifting step of that tick is
+written, within 256 cycles. The beat tracker runs its per-tick work after
+that strobe, so every coefficient final at a tick can be read in that tick.
+
+Tick-rate interfaces are valid-only. The producer's schedule guarantees the
+spacing, and each consumer states the minimum spacing it needs and asserts
+it. Cycle-rate interfaces use valid-only where the consumer can never be busy
+(feature posts, allocations, verdicts, beat records, which are dropped and
+counted when the writer has no room) and valid/ready elsewhere. Every data
+output of a valid-only interface holds its value until the next strobe.
+
+Messages
+--------
+
+The types are in ``rbl_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - From, to
+     - Type
+     - Rate
+   * - decimated sample
+     - decimator to conditioning engine
+     - ``dec_sample_t``
+     - one per tick
+   * - conditioned sample
+     - conditioning engine to signal quality
+     - ``cond_sample_t``
+     - one per tick
+   * - tick bus
+     - signal quality to detector and lifting engine
+     - ``tick_bus_t``
+     - one per tick
+   * - fiducial
+     - detector to beat tracker
+     - ``fiducial_t``
+     - one per tick at most
+   * - beat-free watermark
+     - detector to beat tracker
+     - ``tick_t``
+     - updated each tick
+   * - lifting done
+     - lifting engine to beat tracker
+     - ``tick_t``
+     - one per tick
+   * - allocation
+     - beat tracker to tree engine and model store
+     - ``alloc_t``
+     - one per tick at most
+   * - feature post
+     - beat tracker to tree engine
+     - ``post_t``
+     - one per cycle at most
+   * - verdict
+     - tree engine to beat tracker
+     - ``verdict_t``
+     - one per cycle at most
+   * - beat
+     - beat tracker to record writer
+     - ``beat_t``
+     - one per cycle at most
+
+Fiducials and the watermark
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A fiducial names the tick of an R peak. Fiducials are reported in strictly
+increasing tick order. The watermark is a tick index W with the promise that
+no fiducial at or before W will ever be reported. It never decreases.
+
+Beat slots
+^^^^^^^^^^
+
+The beat tracker owns ``Cfg.Slots`` slots. A fiducial allocates the lowest
+free slot, in the tracker's per-tick work of the tick in which it arrives. The
+allocation message names the slot, the model bank that the model store chose
+for the beat and whether that bank holds an accepted model. The model store
+makes a pending bank active in the cycle of the allocation that takes it.
+
+The tree engine frees its own copy of the slot when it issues the verdict.
+The tracker keeps the slot until the beat record is complete, which needs the
+verdict, the end of the window (for the quality mask) and post-RR (the next
+fiducial or the pause timeout). It then sends the beat record and frees the
+slot, so the tracker never allocates a slot that the tree engine still uses.
+Beat records leave in fiducial order.
+
+History RAM
+^^^^^^^^^^^
+
+Each lead has a history of ``Cfg.HistoryDepth`` words addressed by the tick
+index modulo the depth. A word holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - beat-path sample, signed
+   * - 34:16
+     - lifting coefficient, signed, in place
+   * - 38:35
+     - quality flags of the tick (``quality_t``: noise, flat, saturation, lead-off from bit 38 down)
+
+The read port that the beat tracker uses is a request/grant port. A request
+is held until ``gnt`` and the data returns with ``rvalid`` exactly one cycle
+after the grant. The lifting engine's own accesses have priority, then
+feature reads, then snippet reads.
+
+Model bank tables
+^^^^^^^^^^^^^^^^^
+
+The model store presents, for each bank, whether it holds an accepted model,
+its version and its tree count. The descriptor table and the tree table are
+read combinationally through an index and bank select. A node read presented
+on a lane in one cycle returns its word in the next cycle. The loader writes
+only a bank that is neither active nor in use by a beat, so reads never
+collide with loader writes.
+
+Resets
+------
+
+``rst_ni`` is synchronized by ``rbl_reset_sync`` (asserted asynchronously,
+released on the second clock edge) and resets every flop of the block. It
+must be asserted together with the reset of the AXI interconnect port, so no
+AXI transfer survives it.
+
+The soft reset bit starts a drain. While draining, the record writer and the
+loader issue no new address, send every owed W beat (with WSTRB zero where
+the data is gone) and accept every outstanding B and R response. Once both
+are idle, the registers raise ``clear`` for one cycle, which returns every
+unit except the registers to its reset state. Register contents, including
+the timebase, are kept.

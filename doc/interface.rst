@@ -1,0 +1,417 @@
+Roblin-ECG interface
+====================
+
+This page specifies what is seen at the ports and registers of ``rbl_top``.
+The model image is specified in the model image page and the records in the
+records page.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``rbl_pkg::DefaultCfg``
+     - configuration struct ``rbl_cfg_t``
+   * - ``apb_req_t``, ``apb_rsp_t``
+     - ``rbl_pkg::apb_req_t``, ``rbl_pkg::apb_rsp_t``
+     - APB4 request and response structs
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``rbl_pkg::axi_req_t``, ``rbl_pkg::axi_rsp_t``
+     - AXI4 request and response structs
+
+.. list-table:: ``rbl_cfg_t``
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``Leads``
+     - 3
+     - leads (the design is built for exactly 3)
+   * - ``WindowTicks``
+     - 256
+     - beat window
+   * - ``HistoryDepth``
+     - 4096
+     - history words per lead
+   * - ``Slots``
+     - 3
+     - beats in flight
+   * - ``MaxTrees``
+     - 64
+     - trees per model
+   * - ``LaneNodes``
+     - 2112
+     - node words per lane and bank
+   * - ``MaxFeatures``
+     - 64
+     - feature descriptors per model
+   * - ``BeatFifoDepth``, ``EventFifoDepth``
+     - 4, 4
+     - record FIFO depths
+   * - ``WriteBursts``
+     - 4
+     - AXI write bursts outstanding at most
+   * - ``ReadBursts``
+     - 2
+     - AXI read bursts outstanding at most
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 8.192 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low asynchronous reset, asserted together with the reset of the AXI interconnect port
+   * - ``mod_clk_o``
+     - out
+     - 1
+     - 512 kHz modulator clock, clk/16, 50% duty, from a flop
+   * - ``mod_data_i``
+     - in
+     - 3
+     - modulator bit per lead, synchronized, 1 means +1
+   * - ``lead_off_i``
+     - in
+     - 3
+     - lead-off comparator per lead, asynchronous, 1 means off
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - struct
+     - APB4 completer, 12-bit address, 32-bit data
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - struct
+     - AXI4 manager, 32-bit address and data
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, the OR of enabled status bits
+   * - ``rsync_o``
+     - out
+     - 1
+     - R-sync pulse
+
+Modulator timing
+^^^^^^^^^^^^^^^^
+
+``mod_clk_o`` is low for 8 cycles and high for 8 cycles and starts low when
+reset ends. The modulator is expected to change ``mod_data_i`` shortly after
+the rising edge of ``mod_clk_o``. The decimator captures its synchronized copy
+8 cycles after each rising edge, so the bit must be stable from 1 to 6 cycles
+after the falling edge.
+
+Reset
+^^^^^
+
+While ``rst_ni`` is low and for two cycles after it rises, ``pready``,
+``irq_o``, ``rsync_o`` and every AXI valid and ready output are low. The first
+APB access that starts after that completes normally.
+
+APB4
+----
+
+Every access completes with ``pready`` in its access phase, so transfers take
+two cycles. Writes need ``pstrb`` equal to ``4'hF``. A write with any other
+strobe, an access to an address that is not in the map, a write to a
+read-only register and a write that the register refuses are completed with
+``pslverr`` and change nothing. A read never has a side effect except
+``TIME_LO``. ``pprot`` is ignored. Fields not listed read as zero and ignore
+writes.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52424C01
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``RUN``, [1] ``SOFT_RESET``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] soft reset busy, [1] commit pending, [2] model loading, [3] model pending, [4] model valid, [5] active bank
+   * - 0x010
+     - ``TIME_LO``
+     - RO
+     - 0
+     - timebase [31:0], read latches [47:32] into ``TIME_HI``
+   * - 0x014
+     - ``TIME_HI``
+     - RO
+     - 0
+     - [15:0] timebase [47:32] latched by the last ``TIME_LO`` read
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - one bit per interrupt source
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one bit per interrupt source
+   * - 0x030
+     - ``BEAT_COUNT``
+     - RO
+     - 0
+     - fiducials allocated, wraps
+   * - 0x034
+     - ``SLOT_OVERFLOW``
+     - RO
+     - 0
+     - [15:0] fiducials with no free slot, saturating
+   * - 0x038
+     - ``SEARCH_BACK``
+     - RO
+     - 0
+     - [15:0] search-back fiducials, saturating
+   * - 0x03C
+     - ``SEARCH_BACK_DROP``
+     - RO
+     - 0
+     - [15:0] search-back candidates dropped, saturating
+   * - 0x040
+     - ``COND_SELECT``
+     - RW
+     - 0x01
+     - [0] ``HP_HIGH`` (0.5 Hz, else 0.05 Hz), [1] ``NOTCH_60`` (60 Hz, else 50 Hz), [2] ``LP_HIGH`` (150 Hz, else 40 Hz), [4] ``HP_BYPASS``, [5] ``NOTCH_BYPASS``, [6] ``LP_BYPASS``
+   * - 0x044
+     - ``COND_COMMIT``
+     - WO
+     - 0
+     - [0] write 1 to request a commit
+   * - 0x048
+     - ``COND_COEF_INDEX``
+     - RW
+     - 0
+     - [7:0] shadow coefficient index
+   * - 0x04C
+     - ``COND_COEF_DATA``
+     - RW
+     - table
+     - shadow coefficient at ``COND_COEF_INDEX``, format in the conditioning engine page
+   * - 0x050
+     - ``BEAT_SHIFT``
+     - RW
+     - 8
+     - [3:0] right shift from the 24-bit conditioned sample to the 16-bit beat-path sample
+   * - 0x060
+     - ``LEAD_OFF_DEBOUNCE``
+     - RW
+     - 16
+     - [7:0] ticks
+   * - 0x064
+     - ``RUN_LIMIT``
+     - RW
+     - 64
+     - [15:0] modulator bits
+   * - 0x068
+     - ``FLAT_THRESHOLD``
+     - RW
+     - see signal quality
+     - [23:0]
+   * - 0x06C
+     - ``NOISE_THRESHOLD``
+     - RW
+     - see signal quality
+     - [31:0]
+   * - 0x070
+     - ``QUALITY``
+     - RO
+     - 0
+     - [4k+3:4k] flags of lead k in the last tick (``quality_t``)
+   * - 0x080
+     - ``RSYNC_DELAY``
+     - RW
+     - 24
+     - [5:0] ticks from fiducial to R-sync, clamped to 24..32
+   * - 0x084
+     - ``RSYNC_WIDTH``
+     - RW
+     - 10
+     - [7:0] pulse width in ticks, clamped to at least 1
+   * - 0x088
+     - ``REFRACTORY``
+     - RW
+     - 200
+     - [11:0] ticks, clamped to at least 198
+   * - 0x08C
+     - ``PAUSE``
+     - RW
+     - 2000
+     - [11:0] ticks, clamped to 400..3000
+   * - 0x090
+     - ``LEAD_ENABLE``
+     - RW
+     - 0x7
+     - [2:0] leads used by the detector
+   * - 0x0A0
+     - ``PRE_FIDUCIAL``
+     - RW
+     - 96
+     - [7:0] window start before the fiducial in ticks, clamped to 96..128
+   * - 0x0C0
+     - ``MODEL_ADDR``
+     - RW
+     - 0
+     - [31:2] image byte address
+   * - 0x0C4
+     - ``MODEL_LOAD``
+     - WO
+     - 0
+     - [0] write 1 to start a load
+   * - 0x0C8
+     - ``MODEL_STATUS``
+     - RO
+     - 0
+     - [0] loading, [1] pending, [2] valid, [3] active bank, [11:8] reason of the last load, [31:16] active version
+   * - 0x0CC
+     - ``MODEL_PENDING``
+     - RO
+     - 0
+     - [15:0] version of the pending model
+   * - 0x100 + 0x20 r
+     - ``RING_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE`` of ring r (0 beats, 1 events, 2 snippets)
+   * - 0x104 + 0x20 r
+     - ``RING_BASE``
+     - RW
+     - 0
+     - [31:2] byte address, writable only while the ring is disabled
+   * - 0x108 + 0x20 r
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - [15:0] capacity in records, writable only while the ring is disabled
+   * - 0x10C + 0x20 r
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - [15:0] index of the next record the block will publish
+   * - 0x110 + 0x20 r
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - [15:0] index of the next record software will read
+   * - 0x114 + 0x20 r
+     - ``RING_DROPS``
+     - RW
+     - 0
+     - records dropped, saturating, any write clears
+   * - 0x118 + 0x20 r
+     - ``RING_FAILED``
+     - RW
+     - 0
+     - records with an error response, saturating, any write clears
+   * - 0x11C + 0x20 r
+     - ``RING_ERROR``
+     - RW
+     - 0
+     - [31] valid, [15:0] index of the first failed record, write [31] = 1 to clear
+   * - 0x160
+     - ``WRITE_BURSTS``
+     - RW
+     - ``Cfg.WriteBursts``
+     - [3:0] write bursts outstanding at most, clamped to 1..``Cfg.WriteBursts``
+
+Clamped fields read back the clamped value.
+
+Interrupts
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0
+     - a beat record was published
+   * - 1
+     - an event record was published
+   * - 2
+     - a snippet record was published
+   * - 3
+     - a record was dropped
+   * - 4
+     - a record received an error response
+   * - 5
+     - a model was accepted
+   * - 6
+     - a model was rejected
+   * - 7
+     - a pending model became active
+   * - 8
+     - a fiducial found no free slot
+   * - 9
+     - a search-back candidate was dropped
+   * - 10
+     - a soft reset finished
+   * - 11
+     - a filter commit took effect
+
+``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``IRQ_STATUS`` write of 1 and a new event of the same source in one cycle
+     - the bit stays set
+   * - ``TIME_LO`` read in the cycle the timebase carries into bit 32
+     - ``TIME_LO`` and the latched ``TIME_HI`` are one value of the timebase, taken in the same cycle
+   * - ``COND_COMMIT`` and a tick boundary in one cycle
+     - the commit takes effect at the start of the next tick's program, never partly
+   * - ``COND_SELECT``, ``COND_COEF_DATA`` or ``COND_COMMIT`` write while a commit is pending
+     - refused with ``pslverr``
+   * - ``MODEL_LOAD`` while a bank is pending
+     - the pending bank is cleared and the load starts
+   * - ``MODEL_LOAD`` while a load is running
+     - refused with ``pslverr``
+   * - ``RING_TAIL`` write and a head update in one cycle
+     - order is free, both take effect, and the room check of the next record sees both
+   * - ``RING_BASE`` or ``RING_SIZE`` write while the ring is enabled
+     - refused with ``pslverr``
+   * - ``RING_TAIL`` write of a value not below ``RING_SIZE``
+     - refused with ``pslverr``
+   * - ``RING_CTRL.ENABLE`` set from 0 to 1
+     - head and tail become 0
+   * - ``CTRL.SOFT_RESET`` while a soft reset runs
+     - no effect

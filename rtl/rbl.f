@@ -1,0 +1,6 @@
+rtl/rbl_pkg.sv
+rtl/rbl_sync.sv
+rtl/rbl_reset_sync.sv
+rtl/rbl_ram_sp.sv
+rtl/rbl_fifo.sv
+rtl/rbl_top.sv

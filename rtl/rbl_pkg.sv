@@ -1,0 +1,417 @@
+// Roblin-ECG shared definitions
+
+package rbl_pkg;
+
+  // Configuration
+  typedef struct packed {
+    int unsigned Leads;
+    int unsigned WindowTicks;
+    int unsigned HistoryDepth;
+    int unsigned Slots;
+    int unsigned MaxTrees;
+    int unsigned LaneNodes;
+    int unsigned MaxFeatures;
+    int unsigned BeatFifoDepth;
+    int unsigned EventFifoDepth;
+    int unsigned WriteBursts;
+    int unsigned ReadBursts;
+  } rbl_cfg_t;
+
+  localparam rbl_cfg_t DefaultCfg = '{
+    Leads: 3,
+    WindowTicks: 256,
+    HistoryDepth: 4096,
+    Slots: 3,
+    MaxTrees: 64,
+    LaneNodes: 2112,
+    MaxFeatures: 64,
+    BeatFifoDepth: 4,
+    EventFifoDepth: 4,
+    WriteBursts: 4,
+    ReadBursts: 2
+  };
+
+  // Fixed widths
+  localparam int unsigned NumLeads = 3;
+  localparam int unsigned TickWidth = 48;
+  localparam int unsigned SampleWidth = 24;
+  localparam int unsigned BeatSampleWidth = 16;
+  localparam int unsigned CicWidth = 22;
+  localparam int unsigned FeatureWidth = 16;
+  localparam int unsigned FeatureIndexWidth = 6;
+  localparam int unsigned SlotWidth = 2;
+  localparam int unsigned NumClasses = 5;
+  localparam int unsigned ClassWidth = 3;
+  localparam int unsigned ScoreWidth = 16;
+  localparam int unsigned VersionWidth = 16;
+  localparam int unsigned TreeIndexWidth = 6;
+  localparam int unsigned NodeIndexWidth = 12;
+  localparam int unsigned NodeWidth = 32;
+  localparam int unsigned CoefWidth = 19;
+  localparam int unsigned HistoryWordWidth = 39;
+  localparam int unsigned HistoryAddrWidth = 12;
+  localparam int unsigned RingIndexWidth = 16;
+  localparam int unsigned NumRings = 3;
+  localparam int unsigned IrqWidth = 12;
+
+  // Schedule
+  localparam int unsigned ModClockDivide = 16;
+  localparam int unsigned CyclesPerTick = 8192;
+
+  // Detector and beat timing, in ticks
+  localparam int unsigned ConfirmTicks = 24;
+  localparam int unsigned RsyncDelayMin = 24;
+  localparam int unsigned RsyncDelayMax = 32;
+  localparam int unsigned RefractoryFloor = 198;
+  localparam int unsigned PauseMin = 400;
+  localparam int unsigned PauseMax = 3000;
+  localparam int unsigned PreFiducialMin = 96;
+  localparam int unsigned PreFiducialMax = 128;
+
+  // Verdict budget
+  localparam int unsigned VerdictBudget = 256;
+  localparam int unsigned TreeOverhead = 32;
+  localparam int unsigned MaxTreeDepth = 6;
+
+  // Lifting finality delays, in ticks after the coefficient's own position
+  localparam int unsigned DetailDelay[1:5] = '{1, 4, 10, 22, 46};
+  localparam int unsigned ApproxDelay5 = 62;
+
+  typedef logic [TickWidth-1:0] tick_t;
+  typedef logic signed [SampleWidth-1:0] sample_t;
+  typedef logic signed [BeatSampleWidth-1:0] beat_sample_t;
+  typedef logic signed [FeatureWidth-1:0] feature_t;
+  typedef logic signed [ScoreWidth-1:0] score_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [FeatureIndexWidth-1:0] feature_index_t;
+  typedef logic [ClassWidth-1:0] class_t;
+  typedef logic [VersionWidth-1:0] version_t;
+  typedef logic [NodeIndexWidth-1:0] node_index_t;
+  typedef logic [NodeWidth-1:0] node_t;
+
+  // Quality flags of one lead and tick
+  typedef struct packed {
+    logic noise;
+    logic flat;
+    logic saturation;
+    logic lead_off;
+  } quality_t;
+
+  // Decimator to conditioning engine, one per tick
+  typedef struct packed {
+    sample_t [NumLeads-1:0] sample;
+    logic [NumLeads-1:0] saturated;
+  } dec_sample_t;
+
+  // Decimator 16 kHz CIC output
+  typedef struct packed {
+    logic signed [NumLeads-1:0][CicWidth-1:0] value;
+  } cic_sample_t;
+
+  // Conditioning engine to signal quality, one per tick
+  typedef struct packed {
+    tick_t index;
+    sample_t [NumLeads-1:0] sample;
+    beat_sample_t [NumLeads-1:0] beat_sample;
+    logic [NumLeads-1:0] saturated;
+  } cond_sample_t;
+
+  // Tick bus
+  typedef struct packed {
+    tick_t index;
+    sample_t [NumLeads-1:0] sample;
+    beat_sample_t [NumLeads-1:0] beat_sample;
+    quality_t [NumLeads-1:0] quality;
+  } tick_bus_t;
+
+  // Detector to beat tracker
+  typedef struct packed {
+    tick_t tick;
+    logic search_back;
+    logic late;
+    logic pacer;
+  } fiducial_t;
+
+  // Beat tracker to tree engine
+  typedef struct packed {
+    slot_t slot;
+    logic bank;
+    logic model_valid;
+  } alloc_t;
+
+  typedef struct packed {
+    slot_t slot;
+    feature_index_t feature;
+    feature_t value;
+  } post_t;
+
+  // Tree engine to beat tracker
+  typedef struct packed {
+    slot_t slot;
+    class_t class_id;
+    score_t [NumClasses-1:0] score;
+    score_t margin;
+    version_t version;
+    logic no_model;
+  } verdict_t;
+
+  // Beat tracker to record writer and rhythm unit
+  typedef struct packed {
+    tick_t tick;
+    class_t class_id;
+    score_t [NumClasses-1:0] score;
+    score_t margin;
+    version_t version;
+    logic [15:0] pre_rr;
+    logic [15:0] post_rr;
+    logic [15:0] average_rr;
+    quality_t [NumLeads-1:0] quality;
+    logic search_back;
+    logic late;
+    logic pacer;
+    logic no_model;
+    logic pause;
+  } beat_t;
+
+  // Rhythm and pacer units to record writer
+  typedef enum logic [7:0] {
+    EventHeartRate = 8'd1,
+    EventPause = 8'd2,
+    EventVentricularRun = 8'd3,
+    EventBigeminy = 8'd4,
+    EventPacer = 8'd5
+  } event_kind_e;
+
+  typedef struct packed {
+    event_kind_e kind;
+    tick_t tick;
+    logic [31:0] value;
+  } event_t;
+
+  // Model image
+  localparam logic [31:0] ModelMagic = 32'h4D4C_4252;
+  localparam logic [7:0] ModelFormat = 8'd1;
+
+  typedef enum logic [3:0] {
+    FeaturePreRr = 4'd0,
+    FeaturePostRr = 4'd1,
+    FeatureAverageRr = 4'd2,
+    FeatureDetail = 4'd3,
+    FeatureApprox = 4'd4,
+    FeatureEnergy = 4'd5,
+    FeatureQrsWidth = 4'd6,
+    FeatureQrsAmplitude = 4'd7
+  } feature_kind_e;
+
+  typedef struct packed {
+    logic [2:0] reserved_high;
+    logic [4:0] shift;
+    logic [7:0] position;
+    logic [6:0] reserved_low;
+    logic [2:0] level;
+    logic [1:0] lead;
+    logic [3:0] kind;
+  } descriptor_t;
+
+  typedef struct packed {
+    logic lane;
+    class_t class_id;
+    logic [3:0] reserved;
+    node_index_t root;
+    logic [7:0] reserved_low;
+    logic [7:0] nodes;
+  } tree_header_t;
+
+  typedef struct packed {
+    logic leaf;
+    feature_index_t feature;
+    logic [1:0] reserved;
+    logic [6:0] right;
+    feature_t threshold;
+  } node_internal_t;
+
+  typedef struct packed {
+    logic leaf;
+    logic [14:0] reserved;
+    score_t score;
+  } node_leaf_t;
+
+  typedef enum logic [3:0] {
+    LoadOk = 4'd0,
+    LoadReadError = 4'd1,
+    LoadBadHeader = 4'd2,
+    LoadBadCounts = 4'd3,
+    LoadBadDescriptor = 4'd4,
+    LoadBadTreeTable = 4'd5,
+    LoadBadChild = 4'd6,
+    LoadTooDeep = 4'd7,
+    LoadBadFeature = 4'd8,
+    LoadUnclosed = 4'd9,
+    LoadBadCrc = 4'd10,
+    LoadOverBudget = 4'd11,
+    LoadAborted = 4'd12
+  } load_reason_e;
+
+  // Record sizes in 32-bit words
+  localparam int unsigned BeatRecordWords = 8;
+  localparam int unsigned EventRecordWords = 4;
+  localparam int unsigned SnippetRecordWords = 4 + (NumLeads * 256) / 2;
+
+  // Interrupt bits
+  typedef enum int unsigned {
+    IrqBeatRecord = 0,
+    IrqEventRecord = 1,
+    IrqSnippetRecord = 2,
+    IrqRingDrop = 3,
+    IrqRingError = 4,
+    IrqModelAccepted = 5,
+    IrqModelRejected = 6,
+    IrqModelSwapped = 7,
+    IrqSlotOverflow = 8,
+    IrqSearchBackDrop = 9,
+    IrqSoftResetDone = 10,
+    IrqCondCommitted = 11
+  } irq_bit_e;
+
+  // Register fields to units
+  typedef struct packed {
+    logic run;
+    logic drain;
+    logic clear;
+    tick_t timebase;
+    logic [6:0] cond_select;
+    logic cond_select_write;
+    logic [7:0] cond_coef_index;
+    logic [31:0] cond_coef_data;
+    logic cond_coef_write;
+    logic cond_commit;
+    logic [3:0] beat_shift;
+    logic [7:0] lead_off_debounce;
+    logic [15:0] run_limit;
+    logic [23:0] flat_threshold;
+    logic [31:0] noise_threshold;
+    logic [5:0] rsync_delay;
+    logic [7:0] rsync_width;
+    logic [11:0] refractory;
+    logic [11:0] pause;
+    logic [NumLeads-1:0] lead_enable;
+    logic [7:0] pre_fiducial;
+    logic [31:0] model_address;
+    logic model_load;
+    logic [NumRings-1:0] ring_enable;
+    logic [NumRings-1:0][31:0] ring_base;
+    logic [NumRings-1:0][RingIndexWidth-1:0] ring_size;
+    logic [NumRings-1:0][RingIndexWidth-1:0] ring_tail;
+    logic [NumRings-1:0] ring_drops_clear;
+    logic [NumRings-1:0] ring_failed_clear;
+    logic [NumRings-1:0] ring_error_clear;
+    logic [3:0] write_bursts;
+  } reg2hw_t;
+
+  // Unit status to registers
+  typedef struct packed {
+    logic drained;
+    logic cond_commit_pending;
+    logic [31:0] cond_coef_data;
+    quality_t [NumLeads-1:0] quality;
+    logic [31:0] beat_count;
+    logic [15:0] slot_overflow_count;
+    logic [15:0] search_back_count;
+    logic [15:0] search_back_drop_count;
+    logic model_loading;
+    logic model_pending;
+    logic model_valid;
+    logic model_bank;
+    load_reason_e model_reason;
+    version_t model_version;
+    version_t model_pending_version;
+    logic [NumRings-1:0][RingIndexWidth-1:0] ring_head;
+    logic [NumRings-1:0][31:0] ring_drops;
+    logic [NumRings-1:0][31:0] ring_failed;
+    logic [NumRings-1:0] ring_error_valid;
+    logic [NumRings-1:0][RingIndexWidth-1:0] ring_error_index;
+    logic [IrqWidth-1:0] irq_event;
+  } hw2reg_t;
+
+  // APB4 completer
+  typedef struct packed {
+    logic [11:0] paddr;
+    logic [2:0] pprot;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [31:0] pwdata;
+    logic [3:0] pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic pready;
+    logic [31:0] prdata;
+    logic pslverr;
+  } apb_rsp_t;
+
+  // AXI4 manager, one ID per channel
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 32;
+
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
+  typedef logic [AxiIdWidth-1:0] axi_id_t;
+  typedef logic [AxiAddrWidth-1:0] axi_addr_t;
+  typedef logic [AxiDataWidth-1:0] axi_data_t;
+
+  typedef struct packed {
+    axi_id_t id;
+    axi_addr_t addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    axi_data_t data;
+    logic [AxiDataWidth/8-1:0] strb;
+    logic last;
+  } axi_w_t;
+
+  typedef struct packed {
+    axi_id_t id;
+    logic [1:0] resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    axi_id_t id;
+    axi_data_t data;
+    logic [1:0] resp;
+    logic last;
+  } axi_r_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic aw_valid;
+    axi_w_t w;
+    logic w_valid;
+    logic b_ready;
+    axi_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    axi_b_t b;
+    logic b_valid;
+    logic ar_ready;
+    axi_r_t r;
+    logic r_valid;
+  } axi_rsp_t;
+
+endpackage

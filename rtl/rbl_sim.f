@@ -1,0 +1,2 @@
+-f rtl/rbl.f
+rtl/models/fakeram7_2048x39.sv
