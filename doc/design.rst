@@ -203,4 +203,32 @@ loader issue no new address, send every owed W beat (with WSTRB zero where
 the data is gone) and accept every outstanding B and R response. Once both
 are idle, the registers raise ``clear`` for one cycle, which returns every
 unit except the registers to its reset state. Register contents, including
-the timebase, are kept.
+the timebase, are kept. The model store keeps its accepted banks, so the
+active model survives a soft reset. A load in progress is rejected with the
+aborted reason and a pending bank is cleared.
+
+Probe points
+------------
+
+The top-level testbench observes the messages between units at these
+instance ports, which keep their names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``u_cond_engine.out_valid_o``, ``out_o``
+     - conditioned samples
+   * - ``u_signal_quality.tick_valid_o``, ``tick_o``
+     - tick bus
+   * - ``u_qrs_detector.fiducial_valid_o``, ``fiducial_o``, ``watermark_o``
+     - fiducials and watermark
+   * - ``u_tree_engine.alloc_valid_i``, ``alloc_i``
+     - allocations
+   * - ``u_tree_engine.post_valid_i``, ``post_i``
+     - feature posts
+   * - ``u_tree_engine.verdict_valid_o``, ``verdict_o``
+     - verdicts
+   * - ``u_beat_tracker.beat_valid_o``, ``beat_o``
+     - beat records before the writer
