@@ -57,7 +57,10 @@ Feature descriptor
    * - 28:24
      - right shift, for kind 5
    * - other
-     - zero
+     - reserved, ignored
+
+Fields that a kind does not use are ignored, and so are the reserved bits of
+words 1 to 3 and of the tree table entries.
 
 Tree table entry
 ----------------
@@ -137,7 +140,7 @@ when:
      - a class above 4, a node count of 0 or over 127, or a root that is not the next free index of its lane
    * - bad child
      - 6
-     - a right offset that is not the index where the left subtree closes, a non-zero reserved field, or a tree that runs past its node count
+     - a right offset that is not the index where the left subtree closes, a non-zero reserved field of a node, or a tree that runs past its node count
    * - too deep
      - 7
      - a node at depth 7 or more (the root is depth 0)
@@ -146,10 +149,10 @@ when:
      - a feature index not below F
    * - unclosed
      - 9
-     - a tree that closes before its node count, or lane node words that are not used by exactly the lane's trees
+     - a tree that closes before its node count, or a lane whose tree node counts do not add up to its lane count (checked at the last tree table entry, before any node word)
    * - bad CRC
      - 10
-     - the stored CRC differs
+     - the stored CRC differs (checked at the CRC word, before the budget)
    * - over budget
      - 11
      - the verdict budget check fails on a lane

@@ -216,7 +216,6 @@ package rbl_pkg;
   typedef struct packed {
     logic lane;
     class_t class_id;
-    logic [3:0] reserved;
     node_index_t root;
     logic [7:0] reserved_low;
     logic [7:0] nodes;

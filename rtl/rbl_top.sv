@@ -74,9 +74,7 @@ module rbl_top
   logic desc_bank;
   feature_index_t desc_index;
   descriptor_t desc;
-  logic tree_bank;
-  logic [TreeIndexWidth-1:0] tree_index;
-  tree_header_t tree_header;
+  tree_header_t [1:0][Cfg.MaxTrees-1:0] tree_table;
   logic [1:0][TreeIndexWidth:0] tree_count;
   logic [1:0] bank_valid;
   logic [1:0][VersionWidth-1:0] bank_version;
@@ -280,9 +278,7 @@ module rbl_top
     .bank_valid_i   (bank_valid),
     .bank_version_i (bank_version),
     .tree_count_i   (tree_count),
-    .tree_bank_o    (tree_bank),
-    .tree_index_o   (tree_index),
-    .tree_header_i  (tree_header),
+    .tree_table_i   (tree_table),
     .node_req_o     (node_req),
     .node_bank_o    (node_bank),
     .node_addr_o    (node_addr),
@@ -325,9 +321,7 @@ module rbl_top
     .bank_valid_o       (bank_valid),
     .bank_version_o     (bank_version),
     .tree_count_o       (tree_count),
-    .tree_bank_i        (tree_bank),
-    .tree_index_i       (tree_index),
-    .tree_header_o      (tree_header),
+    .tree_table_o       (tree_table),
     .node_req_i         (node_req),
     .node_bank_i        (node_bank),
     .node_addr_i        (node_addr),
