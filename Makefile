@@ -12,7 +12,7 @@ VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
 
-.PHONY: all lint test elab model mutants synth pnr clean tb sim
+.PHONY: all lint test elab mutants clean tb sim
 
 all: lint test elab
 
@@ -20,8 +20,13 @@ lint:
 	$(VERILATOR) --lint-only -Wall -f rtl/rbl_sim.f rtl/lint.vlt --top-module rbl_top
 	slang --quiet -f rtl/rbl_sim.f --top rbl_top
 
+# The frontend ties an undriven net to an x constant, so look for those
 elab:
+	@mkdir -p build
 	yosys -q -s syn/elab.ys -l $(BUILD)/elab.log
+	@if grep -nE "connect .*[0-9]+'[01xz]*x" build/elab.il; then \
+	  echo "elab: undriven nets above"; exit 1; fi
+	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
 	BUILD=$(BUILD) SEED=$(SEED) PYTHON=$(PYTHON) bash scripts/run_tests.sh

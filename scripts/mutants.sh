@@ -1,0 +1,123 @@
+#!/usr/bin/env bash
+# Draw and run one-line RTL faults against the unit tests
+#
+#   mutants.sh draw SEED TEST COUNT FILE...   append COUNT rows, half in control logic
+#   mutants.sh run                            apply each row to a copy and run its test
+set -uo pipefail
+table=dv/mutants.tsv
+build=${BUILD:-build}
+
+control_ops=(' == | != ' ' != | == ' ' \&\& | || ' ' || | \&\& ' 'if (|if (!' ' < | >= ' ' > | <= ' ' >= | > ')
+data_ops=(' + | - ' ' - | + ' "1'b1|1'b0" "1'b0|1'b1" ' ^ | \& ' ' \& | ^ ' ' | | \& ' '>>> |>> ' " '0;| '1;")
+
+# List candidate lines of the logic part of a file: no comments, declarations or checks
+candidates() {
+  awk -v file="$1" '
+    /`ifndef SYNTHESIS/ { stop = 1 }
+    stop { next }
+    /^[[:space:]]*\/\// { next }
+    /assert|property|\$display|\$error|localparam|parameter|typedef|input|output|import/ { next }
+    { printf "%s:%d\n", file, NR }
+  ' "$1"
+}
+
+# Pick the first operator of a class that applies to a line
+pick() {
+  local text=$1
+  shift
+  local op from to
+  for op in "$@"; do
+    from=${op%%|*}
+    to=${op#*|}
+    from=${from//\\/}
+    to=${to//\\/}
+    if [[ "$text" == *"$from"* ]]; then
+      printf '%s\t%s\n' "$from" "$to"
+      return 0
+    fi
+  done
+  return 1
+}
+
+draw() {
+  local seed=$1 test=$2 count=$3
+  shift 3
+  local half=$((count / 2)) control=0 data=0 id
+  [[ -f $table ]] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product.\n# id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+  id=$(grep -vc '^#' "$table")
+  while read -r place; do
+    local file=${place%%:*} line=${place##*:} text kind fault from to
+    text=$(sed -n "${line}p" "$file")
+    if (( control < half )) && fault=$(pick "$text" "${control_ops[@]}"); then
+      kind=control
+      control=$((control + 1))
+    elif (( data < count - half )) && fault=$(pick "$text" "${data_ops[@]}"); then
+      kind=data
+      data=$((data + 1))
+    else
+      continue
+    fi
+    from=${fault%%$'\t'*}
+    to=${fault#*$'\t'}
+    id=$((id + 1))
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$kind" "$from" "$to" "$test" >> "$table"
+    echo "drew M$(printf %02d $id) $kind $file:$line"
+    (( control + data >= count )) && break
+  done < <(for file in "$@"; do candidates "$file"; done \
+             | shuf --random-source=<(yes "$seed"))
+}
+
+# Apply one row to a copy and run its test; print the outcome
+run_one() {
+  local id=$1 file=$2 line=$3 from=$4 to=$5 test=$6
+  local copy="$build/mutants/$id" text
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv scripts Makefile "$copy/"
+  text=$(sed -n "${line}p" "$copy/$file")
+  if [[ "$text" != *"$from"* ]]; then
+    echo "$id line-gone"
+    return
+  fi
+  awk -v n="$line" -v from="$from" -v to="$to" \
+    'NR == n { i = index($0, from); $0 = substr($0, 1, i - 1) to substr($0, i + length(from)) } { print }' \
+    "$file" > "$copy/$file"
+  grep -h "^$test[[:space:]]*|" dv/lists/*.txt > "$copy/mutant.txt"
+  if (cd "$copy" && BUILD=build bash scripts/run_tests.sh mutant.txt > run.log 2>&1); then
+    echo "$id survived"
+  elif grep -q "^build " "$copy/run.log" && ! ls "$copy"/build/*/V* > /dev/null 2>&1; then
+    echo "$id build-error"
+  else
+    echo "$id killed"
+  fi
+}
+
+case ${1:-} in
+  draw)
+    shift
+    draw "$@"
+    ;;
+  run)
+    export -f run_one
+    export build
+    grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind from to test waiver; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$from" "$to" "$test"
+    done | xargs -0 -n 6 -P "${JOBS:-4}" bash -c 'run_one "$@"' _ | sort | tee "$build/mutants.txt"
+    killed=$(grep -c ' killed$' "$build/mutants.txt")
+    waived=0
+    survived=""
+    for id in $(grep -v ' killed$' "$build/mutants.txt" | cut -d' ' -f1); do
+      if grep -v '^#' "$table" | awk -F'\t' -v id="$id" '$1 == id && $8 != ""' | grep -q .; then
+        waived=$((waived + 1))
+      else
+        survived="$survived $id"
+      fi
+    done
+    echo "mutants killed: $killed, waived: $waived, not killed:${survived:- none}"
+    [[ -z "$survived" && $waived -le 2 ]]
+    ;;
+  *)
+    echo "usage: mutants.sh draw SEED TEST COUNT FILE... | run"
+    exit 2
+    ;;
+esac
