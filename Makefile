@@ -32,13 +32,11 @@ test:
 	BUILD=$(BUILD) SEED=$(SEED) PYTHON=$(PYTHON) bash scripts/run_tests.sh
 
 # Build one testbench: make tb TB=tb_regs
-tb: $(BUILD)/$(TB)/V$(TB)
-
-$(BUILD)/%/V%: FORCE
-	@mkdir -p $(BUILD)/$*
-	$(VERILATOR) $(VERILATOR_FLAGS) -f rtl/rbl_sim.f -f $(call TB_FLIST,$*) \
-	  --top-module $* -Mdir $(BUILD)/$* -o V$* > $(BUILD)/$*/build.log 2>&1 \
-	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
+tb:
+	@mkdir -p $(BUILD)/$(TB)
+	$(VERILATOR) $(VERILATOR_FLAGS) -f rtl/rbl_sim.f -f $(call TB_FLIST,$(TB)) \
+	  --top-module $(TB) -Mdir $(BUILD)/$(TB) -o V$(TB) > $(BUILD)/$(TB)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/$(TB)/build.log; exit 1)
 
 # Run one testbench: make sim TB=tb_regs ARGS=+test=basic
 sim: tb
@@ -50,4 +48,3 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-FORCE:

@@ -132,8 +132,14 @@ two cycles. Writes need ``pstrb`` equal to ``4'hF``. A write with any other
 strobe, an access to an address that is not in the map, a write to a
 read-only register and a write that the register refuses are completed with
 ``pslverr`` and change nothing. A read never has a side effect except
-``TIME_LO``. ``pprot`` is ignored. Fields not listed read as zero and ignore
+``TIME_LO``. A read of a write-only register returns zero without
+``pslverr``. ``pprot`` is ignored. Fields not listed read as zero and ignore
 writes.
+
+Write pulses to the units (a section select, a coefficient write, a commit, a
+load start, a counter or error clear) leave the register block in the cycle
+after the access phase. The unit's busy status (commit pending, loading)
+rises in the cycle after the pulse, so the next access already sees it.
 
 Register map
 ------------
@@ -413,5 +419,17 @@ Requests that meet
      - refused with ``pslverr``
    * - ``RING_CTRL.ENABLE`` set from 0 to 1
      - head and tail become 0
-   * - ``CTRL.SOFT_RESET`` while a soft reset runs
-     - no effect
+   * - ``CTRL`` write while a soft reset runs
+     - ``RUN`` takes the new value, ``SOFT_RESET`` is unaffected, no ``pslverr``
+   * - ``COND_COMMIT`` write of 0 or ``MODEL_LOAD`` write of 0
+     - no effect, no ``pslverr`` (unless refused as above)
+   * - ``RING_ERROR`` write with bit 31 clear
+     - no effect, no ``pslverr``
+
+Soft reset
+----------
+
+A write of 1 to ``CTRL.SOFT_RESET`` starts the drain described in the design
+page. ``STATUS`` bit 0 and ``CTRL`` bit 1 read 1 from the cycle after the
+write until the single cycle in which the units are cleared, and interrupt 10
+is set in the cycle after that.

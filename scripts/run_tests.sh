@@ -25,7 +25,7 @@ while IFS='|' read -r name bench args check; do
   # Build the testbench on first use
   if [[ -z "${built[$bench]:-}" ]]; then
     echo "build $bench"
-    if make -s BUILD="$build" "$build/$bench/V$bench" > "$build/logs/build_$bench.log" 2>&1; then
+    if make -s BUILD="$build" tb TB="$bench" > "$build/logs/build_$bench.log" 2>&1; then
       built[$bench]=ok
     else
       built[$bench]=fail
