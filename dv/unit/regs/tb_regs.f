@@ -1,0 +1,2 @@
+rtl/rbl_regs.sv
+dv/unit/regs/tb_regs.sv
