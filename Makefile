@@ -20,11 +20,11 @@ lint:
 	$(VERILATOR) --lint-only -Wall -f rtl/rbl_sim.f rtl/lint.vlt --top-module rbl_top
 	slang --quiet -f rtl/rbl_sim.f --top rbl_top
 
-# The frontend ties an undriven net to an x constant, so look for those
+# The frontend ties an undriven net to an x constant at module level, so look for those
 elab:
 	@mkdir -p build
 	yosys -q -s syn/elab.ys -l $(BUILD)/elab.log
-	@if grep -nE "connect .*[0-9]+'[01xz]*x" build/elab.il; then \
+	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" build/elab.il; then \
 	  echo "elab: undriven nets above"; exit 1; fi
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
