@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Check a decimator test log against an integer model of the decimator."""
+
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+LEADS = 3
+CIC_LATENCY = 2
+TICK_LATENCY = 288
+CYCLES_PER_TICK = 8192
+SAMPLE_MAX = (1 << 23) - 1
+SAMPLE_MIN = -(1 << 23)
+FULL_SCALE = 9 << 20
+
+# Design figures of the quantized filters, with room for modulator noise
+PASSBAND_LOW_DB = -0.0013 - 0.005
+PASSBAND_HIGH_DB = 0.0009 + 0.005
+ALIAS_LIMIT_DB = -84.3 + 1.0
+
+
+def read_table(path):
+    """Coefficients of both stages from the generated table."""
+    stages = ({}, {})
+    stage = None
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            if "if (!stage_i)" in line:
+                stage = 0
+            elif "end else begin" in line and stage == 0:
+                stage = 1
+            match = re.search(r"6'd(\d+):\s*coef_o\s*=\s*(-?)18'sd(\d+);", line)
+            if match and stage is not None:
+                value = int(match.group(3)) * (-1 if match.group(2) else 1)
+                stages[stage][int(match.group(1))] = value
+    first = [stages[0][k] for k in range(31)]
+    second = [stages[1][k] for k in range(63)]
+    return first, second
+
+
+def designed_coefficients():
+    """Coefficients that scripts/design_fir.py produces now."""
+    with tempfile.TemporaryDirectory() as scratch:
+        table = os.path.join(scratch, "table.sv")
+        text = os.path.join(scratch, "coef.txt")
+        subprocess.run([sys.executable, os.path.join(ROOT, "scripts", "design_fir.py"),
+                        "--table", table, "--coefficients", text],
+                       check=True, stdout=subprocess.DEVNULL)
+        with open(text, encoding="ascii") as handle:
+            rows = [list(map(int, line.split())) for line in handle]
+    return rows[0], rows[1]
+
+
+def cic_kernel():
+    box = np.ones(32, dtype=np.int64)
+    kernel = np.array([1], dtype=np.int64)
+    for _ in range(4):
+        kernel = np.convolve(kernel, box)
+    return kernel
+
+
+def model(bits, first, second):
+    """CIC samples, tick samples and flags of one lead from its bit list."""
+    x = np.where(np.asarray(bits) == 1, 1, -1).astype(np.int64)
+    count = len(x)
+    full = np.convolve(x, cic_kernel())[:count]
+    cic = full[31::32]
+
+    stage1_sum = np.convolve(cic, np.asarray(first, dtype=np.int64))[:len(cic)]
+    stage1 = (stage1_sum[3::4] + (1 << 15)) >> 16
+    assert np.all(np.abs(stage1) < (1 << 23)), "stage 1 left 24 bits"
+
+    stage2_sum = np.convolve(stage1, np.asarray(second, dtype=np.int64))[:len(stage1)]
+    raw = (stage2_sum[3::4] + (1 << 17)) >> 18
+    clipped = np.clip(raw, SAMPLE_MIN, SAMPLE_MAX)
+    return cic, clipped, (clipped != raw).astype(int)
+
+
+def parse(path):
+    runs = []
+    current = {"bits": [], "cic": [], "ticks": []}
+    params = {}
+    name = ""
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            field = line.split()
+            if not field:
+                continue
+            tag = field[0]
+            if tag == "N":
+                name = field[1]
+            elif tag == "P":
+                params[int(field[1])] = (field[2], float(field[3]), float(field[4]))
+            elif tag == "B":
+                current["bits"].append((int(field[1]), int(field[2])))
+            elif tag == "C":
+                current["cic"].append((int(field[1]), [int(v) for v in field[2:5]]))
+            elif tag == "S":
+                current["ticks"].append((int(field[1]), [int(v) for v in field[2:5]],
+                                         [int(v) for v in field[5:8]]))
+            elif tag == "E":
+                current["end"] = int(field[1])
+                runs.append(current)
+                current = {"bits": [], "cic": [], "ticks": []}
+    return name, params, runs
+
+
+def check_run(index, run, first, second):
+    errors = 0
+    bit_cycles = [cycle for cycle, _ in run["bits"]]
+    lead_bits = [[(word >> lead) & 1 for _, word in run["bits"]] for lead in range(LEADS)]
+    models = [model(bits, first, second) for bits in lead_bits]
+
+    # CIC samples
+    expected_cic = []
+    for j in range(len(bit_cycles) // 32):
+        cycle = bit_cycles[32 * j + 31] + CIC_LATENCY
+        if cycle <= run["end"]:
+            expected_cic.append((cycle, [int(models[lead][0][j]) for lead in range(LEADS)]))
+    if len(expected_cic) != len(run["cic"]):
+        print(f"run {index}: {len(run['cic'])} CIC samples, model has {len(expected_cic)}")
+        errors += 1
+    for number, (want, got) in enumerate(zip(expected_cic, run["cic"])):
+        if want != got:
+            print(f"run {index} CIC {number}: got {got}, expected {want}")
+            errors += 1
+            if errors > 10:
+                return errors
+
+    # Tick samples and flags
+    expected_ticks = []
+    for t in range(len(bit_cycles) // 512):
+        cycle = bit_cycles[512 * t + 511] + TICK_LATENCY
+        if cycle <= run["end"]:
+            expected_ticks.append((cycle, [int(models[lead][1][t]) for lead in range(LEADS)],
+                                   [int(models[lead][2][t]) for lead in range(LEADS)]))
+    if len(expected_ticks) != len(run["ticks"]):
+        print(f"run {index}: {len(run['ticks'])} ticks, model has {len(expected_ticks)}")
+        errors += 1
+    for number, (want, got) in enumerate(zip(expected_ticks, run["ticks"])):
+        if want != got:
+            print(f"run {index} tick {number}: got {got}, expected {want}")
+            errors += 1
+            if errors > 10:
+                return errors
+    for number in range(1, len(run["ticks"])):
+        gap = run["ticks"][number][0] - run["ticks"][number - 1][0]
+        if gap != CYCLES_PER_TICK:
+            print(f"run {index} tick {number}: spacing {gap}")
+            errors += 1
+    print(f"run {index}: {len(bit_cycles)} bits, {len(run['cic'])} CIC samples and "
+          f"{len(run['ticks'])} ticks compared")
+    return errors
+
+
+def tone_level(samples, frequency, skip=40):
+    """Amplitude of a tone in the ticks, by least squares at its aliased frequency."""
+    y = np.asarray(samples[skip:], dtype=float)
+    t = np.arange(len(y)) / 1000.0
+    alias = abs(frequency - 1000.0 * round(frequency / 1000.0))
+    basis = np.column_stack([np.sin(2 * np.pi * alias * t), np.cos(2 * np.pi * alias * t),
+                             np.ones_like(t)])
+    fit, *_ = np.linalg.lstsq(basis, y, rcond=None)
+    return float(np.hypot(fit[0], fit[1])), alias
+
+
+def check_response(name, params, run):
+    errors = 0
+    for lead, (kind, amplitude, frequency) in sorted(params.items()):
+        if kind != "KindSine":
+            continue
+        samples = [values[lead] for _, values, _ in run["ticks"]]
+        level, alias = tone_level(samples, frequency)
+        gain_db = 20 * np.log10(level / (amplitude * FULL_SCALE) + 1e-30)
+        if name == "stopband":
+            verdict = gain_db <= ALIAS_LIMIT_DB
+            limit = f"limit {ALIAS_LIMIT_DB:.1f} dB"
+        elif frequency <= 150.0:
+            verdict = PASSBAND_LOW_DB <= gain_db <= PASSBAND_HIGH_DB
+            limit = f"limits {PASSBAND_LOW_DB:.4f} to {PASSBAND_HIGH_DB:.4f} dB"
+        else:
+            continue
+        print(f"lead {lead}: {frequency:.1f} Hz at {alias:.1f} Hz, gain {gain_db:.4f} dB, {limit}")
+        if not verdict:
+            errors += 1
+    return errors
+
+
+def main():
+    outdir = sys.argv[1] if len(sys.argv) > 1 else os.environ.get("OUTDIR", ".")
+    log = os.path.join(outdir, "decimator.log")
+    print(f"check {log}")
+
+    first, second = read_table(os.path.join(ROOT, "rtl", "rbl_fir_table.sv"))
+    design_first, design_second = designed_coefficients()
+    errors = 0
+    if (first, second) != (design_first, design_second):
+        print("rtl/rbl_fir_table.sv differs from scripts/design_fir.py")
+        errors += 1
+    if sum(first) != 1 << 18 or sum(second) != 9 << 16:
+        print("coefficient sums differ from the documented values")
+        errors += 1
+
+    name, params, runs = parse(log)
+    if not runs:
+        print("no runs in the log")
+        errors += 1
+    for index, run in enumerate(runs):
+        errors += check_run(index, run, first, second)
+    if name in ("sine", "stopband") and runs:
+        errors += check_response(name, params, runs[0])
+
+    print("CHECK PASSED" if errors == 0 else f"CHECK FAILED: {errors} errors")
+    return 0 if errors == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,428 @@
+// Decimator unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_decimator;
+  import rbl_pkg::*;
+
+  localparam real ModRate = 512_000.0;
+  localparam real Pi = 3.14159265358979323846;
+  localparam int signed SampleMax = (1 << (SampleWidth - 1)) - 1;
+  localparam int signed SampleMin = -(1 << (SampleWidth - 1));
+
+  typedef enum int {
+    KindSine,
+    KindOnes,
+    KindZeros,
+    KindRandom,
+    KindCoin
+  } kind_e;
+
+  logic clk;
+  logic rst_n;
+  logic clear;
+  logic run;
+  logic mod_clk;
+  logic [NumLeads-1:0] mod_data;
+  logic mod_bit_valid;
+  logic [NumLeads-1:0] mod_bit;
+  logic cic_valid;
+  cic_sample_t cic;
+  logic sample_valid;
+  dec_sample_t sample;
+
+  rbl_decimator #(
+      .Cfg(DefaultCfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clear_i        (clear),
+      .run_i          (run),
+      .mod_clk_o      (mod_clk),
+      .mod_data_i     (mod_data),
+      .mod_bit_valid_o(mod_bit_valid),
+      .mod_bit_o      (mod_bit),
+      .cic_valid_o    (cic_valid),
+      .cic_o          (cic),
+      .sample_valid_o (sample_valid),
+      .sample_o       (sample)
+  );
+
+  initial clk = 1'b0;
+  always #61 clk = ~clk;
+
+  // Test state
+  string test_name;
+  string outdir;
+  int log_file;
+  int errors;
+  longint cycle;
+  int run_id;
+  int ticks_in_run;
+  longint last_tick_cycle;
+  kind_e kind[NumLeads];
+  real amplitude[NumLeads];
+  real frequency[NumLeads];
+  real tone_amplitude[NumLeads][3];
+  real tone_frequency[NumLeads][3];
+
+  // Second-order modulator state per lead
+  real integrator1[NumLeads];
+  real integrator2[NumLeads];
+  real feedback[NumLeads];
+  longint mod_bit_count;
+  logic mod_clk_prev;
+  logic [NumLeads-1:0] driven_bits;
+  logic driven_valid;
+  int saturated_ticks[NumLeads];
+  int settled_from;
+  bit first_saturated[NumLeads];
+
+  // Read one lead of the output as an integer
+  function automatic int signed sample_value(int lead);
+    sample_t value;
+    value = sample.sample[lead];
+    return int'(value);
+  endfunction
+
+  function automatic int signed cic_value(int lead);
+    logic signed [CicWidth-1:0] value;
+    value = cic.value[lead];
+    return int'(value);
+  endfunction
+
+  // Produce the next modulator input of a lead
+  function automatic real stimulus(int lead, longint bit_index);
+    real time_s;
+    real value;
+    time_s = real'(bit_index) / ModRate;
+    case (kind[lead])
+      KindSine:  value = amplitude[lead] * $sin(2.0 * Pi * frequency[lead] * time_s);
+      KindOnes:  value = 1.0;
+      KindZeros: value = -1.0;
+      KindRandom: begin
+        value = 0.0;
+        for (int tone = 0; tone < 3; tone++) begin
+          value += tone_amplitude[lead][tone] *
+              $sin(2.0 * Pi * tone_frequency[lead][tone] * time_s);
+        end
+        value += 0.05 * (real'($urandom_range(2000)) / 1000.0 - 1.0);
+      end
+      default:   value = 0.0;
+    endcase
+    return value;
+  endfunction
+
+  // Step one lead's modulator and return its bit
+  function automatic logic modulate(int lead, real input_value);
+    integrator1[lead] += 0.5 * (input_value - feedback[lead]);
+    integrator2[lead] += 0.5 * (integrator1[lead] - feedback[lead]);
+    feedback[lead] = (integrator2[lead] >= 0.0) ? 1.0 : -1.0;
+    return integrator2[lead] >= 0.0;
+  endfunction
+
+  // Drive the modulators one cycle after each modulator clock rising edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    mod_clk_prev <= mod_clk;
+    if (!rst_n) begin
+      driven_valid <= 1'b0;
+    end else if (mod_clk && !mod_clk_prev) begin
+      logic [NumLeads-1:0] bits;
+      for (int lead = 0; lead < NumLeads; lead++) begin
+        if (kind[lead] == KindCoin) begin
+          bits[lead] = 1'($urandom_range(1));
+        end else if (kind[lead] == KindOnes) begin
+          bits[lead] = 1'b1;
+        end else if (kind[lead] == KindZeros) begin
+          bits[lead] = 1'b0;
+        end else begin
+          bits[lead] = modulate(lead, stimulus(lead, mod_bit_count));
+        end
+      end
+      mod_bit_count <= mod_bit_count + 1;
+      mod_data <= bits;
+      driven_bits <= bits;
+      driven_valid <= 1'b1;
+    end
+  end
+
+  // Check the capture and log every accepted bit
+  always @(posedge clk) begin
+    if (rst_n && mod_bit_valid) begin
+      if (driven_valid && mod_bit !== driven_bits) begin
+        $display("%0d: captured %b, modulator drove %b", cycle, mod_bit, driven_bits);
+        errors++;
+      end
+      if (run && !clear) begin
+        $fdisplay(log_file, "B %0d %0d", cycle, mod_bit);
+      end
+    end
+  end
+
+  // Log and check outputs
+  always @(posedge clk) begin
+    if (rst_n && cic_valid) begin
+      $fdisplay(log_file, "C %0d %0d %0d %0d", cycle, cic_value(0), cic_value(1), cic_value(2));
+    end
+    if (rst_n && sample_valid) begin
+      $fdisplay(log_file, "S %0d %0d %0d %0d %0d %0d %0d", cycle, sample_value(0), sample_value(1),
+                sample_value(2), sample.saturated[0], sample.saturated[1], sample.saturated[2]);
+      if (!run) begin
+        $display("%0d: tick while stopped", cycle);
+        errors++;
+      end
+      if (ticks_in_run > 0 && cycle - last_tick_cycle != CyclesPerTick) begin
+        $display("%0d: tick spacing %0d", cycle, cycle - last_tick_cycle);
+        errors++;
+      end
+      if ($isunknown(sample)) begin
+        $display("%0d: unknown bits in the sample", cycle);
+        errors++;
+      end
+      for (int lead = 0; lead < NumLeads; lead++) begin
+        check_rails(lead);
+      end
+      ticks_in_run <= ticks_in_run + 1;
+      last_tick_cycle <= cycle;
+      if (((ticks_in_run + 1) % 100) == 0) begin
+        $display("%0d: run %0d tick %0d, samples %0d %0d %0d", cycle, run_id, ticks_in_run + 1,
+                 sample_value(0), sample_value(1), sample_value(2));
+      end
+    end
+  end
+
+  // Constant streams must clip with the flag and stay on their rail
+  task automatic check_rails(int lead);
+    int signed value;
+    value = sample_value(lead);
+    if (sample.saturated[lead]) begin
+      saturated_ticks[lead]++;
+    end
+    if (sample.saturated[lead] && value != SampleMax && value != SampleMin) begin
+      $display("%0d: lead %0d flagged but not at a rail (%0d)", cycle, lead, value);
+      errors++;
+    end
+    if (kind[lead] == KindOnes || kind[lead] == KindZeros) begin
+      if (sample.saturated[lead]) begin
+        first_saturated[lead] = 1'b1;
+      end
+      if (first_saturated[lead] || ticks_in_run >= settled_from) begin
+        if (kind[lead] == KindOnes && !(value == SampleMax && sample.saturated[lead])) begin
+          $display("%0d: lead %0d left the top rail (%0d, flag %0d)", cycle, lead, value,
+                   sample.saturated[lead]);
+          errors++;
+        end
+        if (kind[lead] == KindZeros && !(value == SampleMin && sample.saturated[lead])) begin
+          $display("%0d: lead %0d left the bottom rail (%0d, flag %0d)", cycle, lead, value,
+                   sample.saturated[lead]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // Wait for a number of ticks of the current run
+  task automatic wait_ticks(int count);
+    int target;
+    target = ticks_in_run + count;
+    while (ticks_in_run < target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Close the current run and open the next one in the log
+  task automatic end_run();
+    $fdisplay(log_file, "E %0d", cycle);
+    run_id++;
+    ticks_in_run = 0;
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      first_saturated[lead] = 1'b0;
+    end
+  endtask
+
+  // Stop the run for a while and check that nothing comes out
+  task automatic stop_run(int cycles);
+    longint stopped_at;
+    run <= 1'b0;
+    @(posedge clk);
+    end_run();
+    stopped_at = cycle;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (cic_valid || sample_valid) begin
+        $display("%0d: output while stopped", cycle);
+        errors++;
+      end
+    end
+    run <= 1'b1;
+    $display("%0d: run stopped for %0d cycles from %0d", cycle, cycles, stopped_at);
+  endtask
+
+  task automatic pulse_clear();
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    end_run();
+    $display("%0d: clear pulsed", cycle);
+  endtask
+
+  task automatic pulse_reset();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    end_run();
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("%0d: reset pulsed", cycle);
+  endtask
+
+  // Wait until the middle of the stage 2 passes of the next tick
+  task automatic wait_mid_pass();
+    @(posedge clk iff sample_valid);
+    repeat (CyclesPerTick - 100) @(posedge clk);
+  endtask
+
+  task automatic set_lead(int lead, kind_e lead_kind, real lead_amplitude, real lead_frequency);
+    kind[lead] = lead_kind;
+    amplitude[lead] = lead_amplitude;
+    frequency[lead] = lead_frequency;
+    if (lead_kind == KindRandom) begin
+      real total;
+      total = 0.0;
+      for (int tone = 0; tone < 3; tone++) begin
+        tone_amplitude[lead][tone] = 0.05 + real'($urandom_range(1000)) / 1000.0;
+        tone_frequency[lead][tone] = 0.5 + real'($urandom_range(400000)) / 1000.0;
+        total += tone_amplitude[lead][tone];
+      end
+      // Keep the sum within the modulator's stable range
+      for (int tone = 0; tone < 3; tone++) begin
+        tone_amplitude[lead][tone] = tone_amplitude[lead][tone] * 0.75 / total;
+        $fdisplay(log_file, "T %0d %0d %f %f", lead, tone, tone_amplitude[lead][tone],
+                  tone_frequency[lead][tone]);
+      end
+    end
+    $fdisplay(log_file, "P %0d %s %f %f", lead, lead_kind.name(), lead_amplitude, lead_frequency);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    run_id = 0;
+    ticks_in_run = 0;
+    last_tick_cycle = 0;
+    mod_bit_count = 0;
+    settled_from = 20;
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      integrator1[lead] = 0.0;
+      integrator2[lead] = 0.0;
+      feedback[lead] = 1.0;
+      saturated_ticks[lead] = 0;
+      first_saturated[lead] = 1'b0;
+      kind[lead] = KindSine;
+    end
+    rst_n = 1'b0;
+    clear = 1'b0;
+    run = 1'b0;
+    mod_data = '0;
+    mod_clk_prev = 1'b0;
+    driven_bits = '0;
+    driven_valid = 1'b0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sine";
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    log_file = $fopen({outdir, "/decimator.log"}, "w");
+    if (log_file == 0) begin
+      $display("TEST FAILED: cannot open %s/decimator.log", outdir);
+      $finish;
+    end
+    $fdisplay(log_file, "N %s", test_name);
+    $display("test %s, log in %s/decimator.log", test_name, outdir);
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (37) @(posedge clk);
+
+    case (test_name)
+      "saturation": begin
+        set_lead(0, KindOnes, 1.0, 0.0);
+        set_lead(1, KindZeros, -1.0, 0.0);
+        set_lead(2, KindSine, 0.85, 5.0);
+        run <= 1'b1;
+        wait_ticks(250);
+        for (int lead = 0; lead < 2; lead++) begin
+          if (saturated_ticks[lead] < 250 - settled_from) begin
+            $display("lead %0d saturated in only %0d ticks", lead, saturated_ticks[lead]);
+            errors++;
+          end
+        end
+        if (saturated_ticks[2] != 0) begin
+          $display("a 0.85 full-scale sine clipped in %0d ticks", saturated_ticks[2]);
+          errors++;
+        end
+      end
+      "sine": begin
+        set_lead(0, KindSine, 0.5, 40.0);
+        set_lead(1, KindSine, 0.3, 120.0);
+        set_lead(2, KindSine, 0.8, 7.0);
+        run <= 1'b1;
+        wait_ticks(1100);
+      end
+      "random": begin
+        set_lead(0, KindRandom, 0.0, 0.0);
+        set_lead(1, KindRandom, 0.0, 0.0);
+        set_lead(2, KindCoin, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(300);
+      end
+      "stopband": begin
+        set_lead(0, KindSine, 0.5, 700.0);
+        set_lead(1, KindSine, 0.5, 1030.0);
+        set_lead(2, KindSine, 0.5, 4010.0);
+        run <= 1'b1;
+        wait_ticks(1100);
+      end
+      "run_clear": begin
+        set_lead(0, KindSine, 0.5, 40.0);
+        set_lead(1, KindRandom, 0.0, 0.0);
+        set_lead(2, KindCoin, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(30);
+        wait_mid_pass();
+        stop_run(5003);
+        wait_ticks(30);
+        wait_mid_pass();
+        pulse_clear();
+        wait_ticks(30);
+        wait_mid_pass();
+        pulse_reset();
+        wait_ticks(30);
+        stop_run(700);
+        wait_ticks(30);
+        pulse_clear();
+        wait_ticks(30);
+      end
+      default: begin
+        $display("TEST FAILED: unknown test %s", test_name);
+        $finish;
+      end
+    endcase
+
+    @(posedge clk);
+    $fdisplay(log_file, "E %0d", cycle);
+    $fclose(log_file);
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", test_name);
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd122 * 64'd30_000_000);
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule
