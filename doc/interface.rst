@@ -114,8 +114,10 @@ Modulator timing
 ``mod_clk_o`` is low for 8 cycles and high for 8 cycles and starts low when
 reset ends. The modulator is expected to change ``mod_data_i`` shortly after
 the rising edge of ``mod_clk_o``. The decimator captures its synchronized copy
-8 cycles after each rising edge, so the bit must be stable from 1 to 6 cycles
-after the falling edge.
+on the falling edge, 8 cycles after each rising edge. The value captured is
+``mod_data_i`` at the sixth clock edge after the rising edge, so the bit must
+be stable from the fourth clock edge after the rising edge until the falling
+edge.
 
 Reset
 ^^^^^

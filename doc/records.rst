@@ -5,8 +5,10 @@ The block writes three kinds of record into three rings in system memory:
 beats (ring 0), events (ring 1) and snippets (ring 2). Each ring is an array
 of ``RING_SIZE`` fixed-size records starting at ``RING_BASE``. The block owns
 ``RING_HEAD`` and software owns ``RING_TAIL``. The ring is empty when head
-equals tail and has room for a record when head plus one, modulo the size,
-differs from the tail, so one record slot always stays unused.
+equals tail. It has room for a new record when ``RING_SIZE`` is at least 2
+and the slot after the last slot given to a record, published or not, modulo
+the size, differs from the tail. With no record in flight that slot is the
+head plus one, so one record slot always stays unused.
 
 Writing
 -------
@@ -24,9 +26,10 @@ record of the ring has been published, the head moves past the record and
 the record's interrupt is raised.
 
 A burst with a response other than OKAY marks its record failed. A failed
-record still takes its slot and the head still moves past it. It increments
-``RING_FAILED`` and raises interrupt 4. If ``RING_ERROR`` is empty, the
-record's index is latched there. If ``RING_ERROR`` already holds an index, the
+record still takes its slot and the head still moves past it. When its last
+response arrives it increments ``RING_FAILED`` and raises interrupt 4. When
+the head reaches it and ``RING_ERROR`` is empty, the record's index is
+latched there. If ``RING_ERROR`` already holds an index, the
 head stops before the failed record until software clears ``RING_ERROR``, so
 the index of every failed record can be read. Records that arrive meanwhile
 are written while there is room and dropped after that.

@@ -1,0 +1,1 @@
+dv/unit/record_writer/tb_record_writer.sv

@@ -1,0 +1,255 @@
+// Ring pointers, counters and publication
+
+module rbl_ring_state
+  import rbl_pkg::*;
+#(
+    parameter int unsigned FailedDepth = 5,
+    parameter int unsigned FlushWidth = 3,
+    localparam int unsigned SequenceWidth = 16,
+    localparam int unsigned CounterWidth = 32
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clear_i,
+    input  logic                      drain_i,
+    input  logic                      enable_i,
+    input  logic [RingIndexWidth-1:0] size_i,
+    input  logic [RingIndexWidth-1:0] tail_i,
+    input  logic                      arrival_i,
+    input  logic                      fifo_ready_i,
+    output logic                      accept_o,
+    output logic [ SequenceWidth-1:0] sequence_o,
+    output logic [RingIndexWidth-1:0] slot_o,
+    output logic                      epoch_o,
+    output logic                      start_ready_o,
+    input  logic                      start_i,
+    input  logic                      discard_i,
+    input  logic [    FlushWidth-1:0] flush_count_i,
+    input  logic                      complete_i,
+    input  logic                      complete_epoch_i,
+    input  logic                      complete_failed_i,
+    input  logic                      drops_clear_i,
+    input  logic                      failed_clear_i,
+    input  logic                      error_clear_i,
+    output logic [RingIndexWidth-1:0] head_o,
+    output logic [  CounterWidth-1:0] drops_o,
+    output logic [  CounterWidth-1:0] failed_o,
+    output logic                      error_valid_o,
+    output logic [RingIndexWidth-1:0] error_index_o,
+    output logic                      record_o,
+    output logic                      drop_o,
+    output logic                      error_o
+);
+
+  localparam int unsigned FailedCountWidth = $clog2(FailedDepth + 1);
+  localparam int unsigned InflightWidth = FailedCountWidth + 1;
+
+  typedef logic [RingIndexWidth-1:0] index_t;
+
+  logic enable_q;
+  logic enable_rise;
+  logic epoch_q;
+  logic [SequenceWidth-1:0] sequence_q;
+  index_t reserve_q;
+  index_t complete_q;
+  index_t head_q;
+  index_t reserve_now;
+  index_t complete_now;
+  index_t head_now;
+  logic room;
+  logic accept;
+  logic arrival_drop;
+  logic complete_valid;
+  logic failed_record;
+  logic [InflightWidth-1:0] inflight_q;
+
+  logic pending;
+  logic at_failed;
+  logic publish;
+  logic latch_error;
+
+  logic failed_push;
+  logic failed_ready;
+  logic failed_valid;
+  index_t failed_index;
+  logic [FailedCountWidth-1:0] failed_count;
+
+  logic [CounterWidth-1:0] drops_q;
+  logic [CounterWidth-1:0] failed_q;
+  logic [CounterWidth-1:0] drop_increment;
+  logic error_valid_q;
+  index_t error_index_q;
+
+  // Step an index with wrap at the ring size
+  function automatic index_t next_index(index_t index, index_t size);
+    return (32'(index) + 1 >= 32'(size)) ? '0 : index + 1'b1;
+  endfunction
+
+  // Add to a counter and stop at its maximum
+  function automatic logic [CounterWidth-1:0] saturate_add(logic [CounterWidth-1:0] count,
+                                                           logic [CounterWidth-1:0] increment);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, count} + {1'b0, increment};
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  // A rising enable restarts the ring in this cycle
+  assign enable_rise = enable_i & !enable_q;
+  assign epoch_o = enable_rise ? !epoch_q : epoch_q;
+  assign reserve_now = enable_rise ? '0 : reserve_q;
+  assign complete_now = enable_rise ? '0 : complete_q;
+  assign head_now = enable_rise ? '0 : head_q;
+
+  // Admit a new record if its slot is free
+  assign room = (size_i > index_t'(1)) && (next_index(reserve_now, size_i) != tail_i);
+  assign accept = arrival_i & enable_i & !drain_i & !clear_i & fifo_ready_i & room;
+  assign arrival_drop = arrival_i & !accept;
+  assign accept_o = accept;
+  assign sequence_o = enable_rise ? '0 : sequence_q;
+  assign slot_o = reserve_now;
+
+  // Completions of an earlier enable are absorbed
+  assign complete_valid = complete_i & (complete_epoch_i == epoch_o) & !enable_rise;
+  assign failed_record = complete_valid & complete_failed_i;
+
+  // Publish in ring order, holding before a failed record while the error register is full
+  assign pending = (head_q != complete_q);
+  assign at_failed = failed_valid && (failed_index == head_q);
+  assign publish = !enable_rise && pending && (!at_failed || !error_valid_q);
+  assign latch_error = publish & at_failed;
+
+  assign failed_push = failed_record;
+
+  rbl_fifo #(
+      .data_t(index_t),
+      .Depth (FailedDepth)
+  ) u_failed_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (enable_rise),
+      .in_valid_i (failed_push),
+      .in_ready_o (failed_ready),
+      .in_data_i  (complete_now),
+      .out_valid_o(failed_valid),
+      .out_ready_i(latch_error),
+      .out_data_o (failed_index),
+      .count_o    (failed_count)
+  );
+
+  // Every record in flight may still fail, so keep room for its index
+  assign start_ready_o = (32'(inflight_q) + 32'(failed_count) < FailedDepth) && !enable_rise;
+
+  always_comb begin
+    drop_increment = CounterWidth'(arrival_drop) + CounterWidth'(discard_i);
+    if (clear_i) begin
+      drop_increment = drop_increment + CounterWidth'(flush_count_i);
+    end
+  end
+
+  // Pointers and sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      epoch_q <= 1'b0;
+      sequence_q <= '0;
+      reserve_q <= '0;
+      complete_q <= '0;
+      head_q <= '0;
+    end else begin
+      enable_q <= enable_i;
+      if (enable_rise) begin
+        epoch_q <= !epoch_q;
+      end
+
+      if (arrival_i) begin
+        sequence_q <= sequence_o + 1'b1;
+      end else if (enable_rise) begin
+        sequence_q <= '0;
+      end
+
+      if (clear_i) begin
+        reserve_q <= complete_now;
+      end else if (accept) begin
+        reserve_q <= next_index(reserve_now, size_i);
+      end else begin
+        reserve_q <= reserve_now;
+      end
+
+      if (complete_valid) begin
+        complete_q <= next_index(complete_now, size_i);
+      end else begin
+        complete_q <= complete_now;
+      end
+
+      if (publish) begin
+        head_q <= next_index(head_now, size_i);
+      end else begin
+        head_q <= head_now;
+      end
+    end
+  end
+
+  // Records started and not yet answered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else if (clear_i) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + InflightWidth'(start_i) - InflightWidth'(complete_i);
+    end
+  end
+
+  // Counters and the error register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_q <= '0;
+      failed_q <= '0;
+      error_valid_q <= 1'b0;
+      error_index_q <= '0;
+    end else begin
+      drops_q  <= saturate_add(drops_clear_i ? '0 : drops_q, drop_increment);
+      failed_q <= saturate_add(failed_clear_i ? '0 : failed_q, CounterWidth'(failed_record));
+      if (error_clear_i) begin
+        error_valid_q <= 1'b0;
+      end
+      if (latch_error) begin
+        error_valid_q <= 1'b1;
+        error_index_q <= head_q;
+      end
+    end
+  end
+
+  assign head_o = head_q;
+  assign drops_o = drops_q;
+  assign failed_o = failed_q;
+  assign error_valid_o = error_valid_q;
+  assign error_index_o = error_index_q;
+  assign record_o = publish;
+  assign drop_o = (drop_increment != '0);
+  assign error_o = failed_record;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_failed_fifo_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_push |-> failed_ready);
+
+  a_inflight_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(inflight_q) + 32'(failed_count) <= FailedDepth);
+
+  a_no_completion_without_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete_i |-> inflight_q != '0);
+
+  a_head_held_only_for_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending && !publish && !enable_rise |-> at_failed && error_valid_q);
+
+  a_failed_index_unpublished :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_valid |-> pending);
+
+  a_start_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> start_ready_o);
+`endif
+
+endmodule
