@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
 # Draw and run one-line RTL faults against the unit tests
 #
-#   mutants.sh draw SEED TEST COUNT FILE...   append COUNT rows, half in control logic
+#   mutants.sh draw SEED TEST CONTROL DATA FILE...   append CONTROL control-logic rows and DATA datapath rows
 #   mutants.sh run                            apply each row to a copy and run its test
 set -uo pipefail
 table=dv/mutants.tsv
 build=${BUILD:-build}
 
-control_ops=(' == | != ' ' != | == ' ' \&\& | || ' ' || | \&\& ' 'if (|if (!' ' < | >= ' ' > | <= ' ' >= | > ')
-data_ops=(' + | - ' ' - | + ' "1'b1|1'b0" "1'b0|1'b1" ' ^ | \& ' ' \& | ^ ' ' | | \& ' '>>> |>> ' " '0;| '1;")
+control_ops=(' == @ != ' ' != @ == ' ' && @ || ' ' || @ && ' 'if (@if (!' ' < @ >= ' ' > @ <= ' ' >= @ > ')
+data_ops=(' + @ - ' ' - @ + ' "1'b1@1'b0" "1'b0@1'b1" ' ^ @ & ' ' & @ ^ ' ' | @ & ' '>>> @>> ' " '0;@ '1;")
 
 # List candidate lines of the logic part of a file: no comments, declarations or checks
 candidates() {
@@ -16,7 +16,8 @@ candidates() {
     /`ifndef SYNTHESIS/ { stop = 1 }
     stop { next }
     /^[[:space:]]*\/\// { next }
-    /assert|property|\$display|\$error|localparam|parameter|typedef|input|output|import/ { next }
+    /assert|property|\$display|\$error|localparam|parameter|typedef|input|output|import|rst_ni|for \(/ { next }
+    /^[[:space:]]*[A-Za-z0-9_]+[[:space:]]*=[^=;]*,[[:space:]]*$/ { next }
     { printf "%s:%d\n", file, NR }
   ' "$1"
 }
@@ -27,10 +28,8 @@ pick() {
   shift
   local op from to
   for op in "$@"; do
-    from=${op%%|*}
-    to=${op#*|}
-    from=${from//\\/}
-    to=${to//\\/}
+    from=${op%%@*}
+    to=${op#*@}
     if [[ "$text" == *"$from"* ]]; then
       printf '%s\t%s\n' "$from" "$to"
       return 0
@@ -40,9 +39,9 @@ pick() {
 }
 
 draw() {
-  local seed=$1 test=$2 count=$3
-  shift 3
-  local half=$((count / 2)) control=0 data=0 id
+  local seed=$1 test=$2 half=$3 count=$(($3 + $4))
+  shift 4
+  local control=0 data=0 id
   [[ -f $table ]] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product.\n# id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
   id=$(grep -vc '^#' "$table")
   while read -r place; do
@@ -117,7 +116,7 @@ case ${1:-} in
     [[ -z "$survived" && $waived -le 2 ]]
     ;;
   *)
-    echo "usage: mutants.sh draw SEED TEST COUNT FILE... | run"
+    echo "usage: mutants.sh draw SEED TEST CONTROL DATA FILE... | run"
     exit 2
     ;;
 esac
