@@ -11,4 +11,6 @@ rtl/rbl_cic.sv
 rtl/rbl_fir_engine.sv
 rtl/rbl_decimator.sv
 rtl/rbl_signal_quality.sv
+rtl/rbl_qrs_front.sv
+rtl/rbl_qrs_detector.sv
 rtl/rbl_top.sv
