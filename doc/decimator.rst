@@ -275,8 +275,8 @@ the table matches a fresh run of the design script.
      - 0.5 at 40 Hz, 0.3 at 120 Hz, 0.8 at 7 Hz, 1,100 ticks
      - pass, gains +0.0004, +0.0004 and 0.0000 dB
    * - ``decimator_random``
-     - random three-tone input with dither on leads 0 and 1, random bits on lead 2, 300 ticks
-     - pass
+     - random three-tone input with dither on leads 0 and 1, random bits with railed stretches on lead 2, running from the first cycle after reset, 300 ticks
+     - pass, lead 2 clips on both rails
    * - ``decimator_stopband``
      - 0.5 at 700, 1,030 and 4,010 Hz, 1,100 ticks
      - pass, aliases at -113.3, -114.6 and -106.4 dB

@@ -70,6 +70,8 @@ module tb_decimator;
   real integrator1[NumLeads];
   real integrator2[NumLeads];
   real feedback[NumLeads];
+  int coin_mode[NumLeads];
+  int coin_left[NumLeads];
   longint mod_bit_count;
   logic mod_clk_prev;
   logic [NumLeads-1:0] driven_bits;
@@ -113,6 +115,20 @@ module tb_decimator;
     return value;
   endfunction
 
+  // Random bits with railed stretches of 10 to 40 ticks in between
+  function automatic logic coin_bit(int lead);
+    if (coin_left[lead] == 0) begin
+      coin_mode[lead] = (coin_mode[lead] == 0) ? int'($urandom_range(1, 2)) : 0;
+      coin_left[lead] = $urandom_range(5_000, 20_000);
+    end
+    coin_left[lead]--;
+    case (coin_mode[lead])
+      1: return 1'b1;
+      2: return 1'b0;
+      default: return 1'($urandom_range(1));
+    endcase
+  endfunction
+
   // Step one lead's modulator and return its bit
   function automatic logic modulate(int lead, real input_value);
     integrator1[lead] += 0.5 * (input_value - feedback[lead]);
@@ -131,7 +147,7 @@ module tb_decimator;
       logic [NumLeads-1:0] bits;
       for (int lead = 0; lead < NumLeads; lead++) begin
         if (kind[lead] == KindCoin) begin
-          bits[lead] = 1'($urandom_range(1));
+          bits[lead] = coin_bit(lead);
         end else if (kind[lead] == KindOnes) begin
           bits[lead] = 1'b1;
         end else if (kind[lead] == KindZeros) begin
@@ -316,6 +332,8 @@ module tb_decimator;
       integrator1[lead] = 0.0;
       integrator2[lead] = 0.0;
       feedback[lead] = 1.0;
+      coin_mode[lead] = 0;
+      coin_left[lead] = 0;
       saturated_ticks[lead] = 0;
       first_saturated[lead] = 1'b0;
       kind[lead] = KindSine;
@@ -338,6 +356,13 @@ module tb_decimator;
     $fdisplay(log_file, "N %s", test_name);
     $display("test %s, log in %s/decimator.log", test_name, outdir);
 
+    // The random test runs from the first cycle after reset
+    if (test_name == "random") begin
+      set_lead(0, KindRandom, 0.0, 0.0);
+      set_lead(1, KindRandom, 0.0, 0.0);
+      set_lead(2, KindCoin, 0.0, 0.0);
+      run = 1'b1;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (37) @(posedge clk);
@@ -368,11 +393,11 @@ module tb_decimator;
         wait_ticks(1100);
       end
       "random": begin
-        set_lead(0, KindRandom, 0.0, 0.0);
-        set_lead(1, KindRandom, 0.0, 0.0);
-        set_lead(2, KindCoin, 0.0, 0.0);
-        run <= 1'b1;
         wait_ticks(300);
+        if (saturated_ticks[2] == 0) begin
+          $display("the railed stretches never clipped");
+          errors++;
+        end
       end
       "stopband": begin
         set_lead(0, KindSine, 0.5, 700.0);
