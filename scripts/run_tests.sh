@@ -1,58 +1,72 @@
 #!/usr/bin/env bash
-# Build each testbench once, run every listed test and count the results
+# Build each testbench once, run the listed tests in parallel and count the results
 set -u
 lists=("${@:-dv/lists/*.txt}")
 build=${BUILD:-build}
 seed=${SEED:-1}
+jobs=${JOBS:-$(nproc)}
 known=dv/known_failures.txt
-mkdir -p "$build/logs"
-
-passed=0
-failed=0
-known_failed=0
-declare -A built
+mkdir -p "$build/logs" "$build/results"
 
 trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$1"; }
 
+# Run one test and leave PASS or FAIL in its result file
+run_one() {
+  local name=$1 bench=$2 args=$3 check=$4
+  local log="$build/logs/$name.log" outdir="$build/out/$name" start result=FAIL
+  mkdir -p "$outdir"
+  start=$(date +%s)
+  echo "run   $name"
+  if [[ -x "$build/$bench/V$bench" ]] \
+     && timeout 1800 "$build/$bench/V$bench" +verilator+seed+"$seed" \
+          +verilator+rand+reset+2 +outdir="$outdir" $args > "$log" 2>&1 \
+     && grep -q "TEST PASSED" "$log" && ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
+    result=PASS
+    if [[ -n "$check" ]] && ! (export OUTDIR="$outdir"; eval "$check") >> "$log" 2>&1; then
+      result=FAIL
+    fi
+  fi
+  echo "$result" > "$build/results/$name"
+  echo "done  $name $result $(( $(date +%s) - start )) s"
+}
+export -f run_one
+export build seed
+
+# Read the lists
+names=()
+declare -A bench_of args_of check_of benches
 while IFS='|' read -r name bench args check; do
   name=$(trim "$name")
   [[ -z "$name" || "$name" == \#* ]] && continue
-  bench=$(trim "$bench")
-  args=$(trim "$args")
-  check=$(trim "${check:-}")
-  log="$build/logs/$name.log"
+  names+=("$name")
+  bench_of[$name]=$(trim "$bench")
+  args_of[$name]=$(trim "$args")
+  check_of[$name]=$(trim "${check:-}")
+  benches[${bench_of[$name]}]=1
+done < <(cat ${lists[@]})
 
-  # Build the testbench on first use
-  if [[ -z "${built[$bench]:-}" ]]; then
-    echo "build $bench"
-    if make -s BUILD="$build" tb TB="$bench" > "$build/logs/build_$bench.log" 2>&1; then
-      built[$bench]=ok
-    else
-      built[$bench]=fail
-      tail -20 "$build/logs/build_$bench.log"
-    fi
+# Build every testbench
+for bench in "${!benches[@]}"; do
+  echo "build $bench"
+  if ! make -s BUILD="$build" JOBS="$jobs" tb TB="$bench" > "$build/logs/build_$bench.log" 2>&1; then
+    echo "build of $bench failed"
+    tail -20 "$build/logs/build_$bench.log"
+    rm -f "$build/$bench/V$bench"
   fi
+done
 
-  result=FAIL
-  if [[ "${built[$bench]}" == ok ]]; then
-    echo "run   $name"
-    start=$(date +%s)
-    outdir="$build/out/$name"
-    mkdir -p "$outdir"
-    if timeout 1800 "$build/$bench/V$bench" +verilator+seed+"$seed" \
-          +verilator+rand+reset+2 +outdir="$outdir" $args > "$log" 2>&1 \
-       && grep -q "TEST PASSED" "$log" && ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
-      result=PASS
-      if [[ -n "$check" ]]; then
-        if ! (export OUTDIR="$outdir"; eval "$check") >> "$log" 2>&1; then
-          result=FAIL
-        fi
-      fi
-    fi
-    echo "      $name $(( $(date +%s) - start )) s"
-  fi
+# Run the tests
+rm -f "$build"/results/*
+for name in "${names[@]}"; do
+  printf '%s\0%s\0%s\0%s\0' "$name" "${bench_of[$name]}" "${args_of[$name]}" "${check_of[$name]}"
+done | xargs -0 -n 4 -P "$jobs" bash -c 'run_one "$@"' _
 
-  if [[ $result == PASS ]]; then
+# Count in list order
+passed=0
+failed=0
+known_failed=0
+for name in "${names[@]}"; do
+  if [[ "$(cat "$build/results/$name" 2>/dev/null)" == PASS ]]; then
     passed=$((passed + 1))
     echo "PASS  $name"
   elif [[ -f $known ]] && grep -qx "$name" "$known"; then
@@ -60,10 +74,10 @@ while IFS='|' read -r name bench args check; do
     echo "KNOWN $name (listed in the known issues)"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name (log $log)"
-    tail -15 "$log" 2>/dev/null
+    echo "FAIL  $name (log $build/logs/$name.log)"
+    tail -15 "$build/logs/$name.log" 2>/dev/null
   fi
-done < <(cat ${lists[@]})
+done
 
 echo "known failures: $known_failed"
 echo "$passed passed, $failed failed"
