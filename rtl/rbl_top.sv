@@ -72,6 +72,7 @@ module rbl_top
   logic slot_overflow;
 
   logic desc_bank;
+  logic [1:0][FeatureIndexWidth:0] feature_count;
   feature_index_t desc_index;
   descriptor_t desc;
   tree_header_t [1:0][Cfg.MaxTrees-1:0] tree_table;
@@ -252,6 +253,7 @@ module rbl_top
     .desc_bank_o          (desc_bank),
     .desc_index_o         (desc_index),
     .desc_i               (desc),
+    .feature_count_i      (feature_count),
     .alloc_valid_o        (alloc_valid),
     .alloc_o              (alloc),
     .post_valid_o         (post_valid),
@@ -318,6 +320,7 @@ module rbl_top
     .desc_bank_i        (desc_bank),
     .desc_index_i       (desc_index),
     .desc_o             (desc),
+    .feature_count_o    (feature_count),
     .bank_valid_o       (bank_valid),
     .bank_version_o     (bank_version),
     .tree_count_o       (tree_count),
