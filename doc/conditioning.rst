@@ -1,0 +1,453 @@
+Conditioning engine
+===================
+
+The conditioning engine (``rbl_cond_engine``) filters the three decimated
+leads once per tick. Every lead passes through a second-order high-pass, a
+second-order notch and a second-order low-pass, in that order, and every
+section can be bypassed. The sections use the modified delta-operator state
+form of the thesis *A Delta-Operator Control System Processor* (chapter 4.4),
+in which the states have the magnitude of the input, so corner frequencies
+thousands of times below the 1 kHz sample rate keep both their coefficients
+and their small signals.
+
+One multiply-shift-accumulate datapath does all the arithmetic. A microprogram
+of 32 instructions per lead is run for each lead in turn after every
+``in_valid_i``. The sequencer stalls an instruction whose operand is still
+being computed in the pipeline, so the microprogram is written in plain
+dependency order. The three leads share one set of coefficients.
+
+Section arithmetic
+------------------
+
+A section has the input ``v``, two states ``x1`` and ``x2`` and five
+coefficients ``a1``, ``a2``, ``d``, ``c1`` and ``c2``. For each tick the engine
+computes, with the states of the previous tick::
+
+   sigma = v - x1 - x2
+   y     = d * sigma + c1 * x1 + c2 * x2
+   x1    = x1 + a1 * x2
+   x2    = x2 + a2 * sigma
+
+The output ``y`` is the input of the next section. The states are updated in
+place in reverse order (thesis chapter 4.4.2): ``x1`` is updated first because
+it needs the old ``x2``, and ``sigma`` carries the old ``x1`` into the update
+of ``x2``, so only one state set is stored. At DC ``x2`` is zero and ``x1``
+equals the input. A high-pass section has ``c1 = c2 = 0``, so its DC gain is
+exactly zero whatever the other coefficients are.
+
+In delta-operator terms (``delta = z - 1``) the section is::
+
+   H(delta) = (d delta^2 + c2 a2 delta + c1 a1 a2) / (delta^2 + a2 delta + a1 a2)
+
+A z-domain biquad ``(b0 + b1 z^-1 + b2 z^-2) / (1 + p1 z^-1 + p2 z^-2)`` maps
+to ``a2 = p1 + 2``, ``a1 = (1 + p1 + p2) / a2``, ``d = b0``,
+``c2 = (2 b0 + b1) / a2`` and ``c1 = (b0 + b1 + b2) / (a1 a2)``.
+
+Number formats
+--------------
+
+States, ``sigma``, section outputs and every intermediate sum are signed
+fixed-point words of 52 bits with 24 fraction bits. The 24-bit input sample
+``s`` enters as ``s * 2^24``, so the word holds 4 overflow bits above the
+input range (plus or minus 16 times full scale).
+
+A coefficient is a signed 12-bit mantissa ``m`` and a 5-bit right shift ``e``
+with the value ``m * 2^-e``. The design script picks for each coefficient the
+largest shift whose rounded mantissa still fits. The data word of
+``COND_COEF_DATA`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - mantissa ``m``, two's complement
+   * - 20:16
+     - shift ``e``, 0 to 31
+   * - others
+     - read as zero, ignored on write
+
+The microprogram also uses the unit coefficients +1 and -1 (``m`` = 1024 or
+-1024 with ``e`` = 10). They are exact.
+
+Rounding and saturation
+-----------------------
+
+Every instruction forms one product term from a 52-bit operand ``x`` and a
+coefficient ``(m, e)``::
+
+   p    = m * x                                  (exact)
+   term = sat52(floor((p + 2^(e-1)) / 2^e))      (e > 0)
+   term = sat52(p)                               (e = 0)
+
+``sat52`` clamps to the 52-bit range, from ``-2^51`` to ``2^51 - 1``. The first
+instruction of an accumulation loads the term and every further instruction
+adds its term, ``acc = sat52(acc + term)``. The last instruction writes the
+accumulator to its destination. Rounding is therefore half up, once per
+product, and nothing else rounds inside the chain. Products with the unit
+coefficients are exact, so ``sigma`` and the copies are exact.
+
+The output of a lead is rounded and clamped to 24 bits::
+
+   sample = sat24(floor((acc + 2^23) / 2^24))
+
+Word length
+-----------
+
+The fraction width follows the rule of thesis chapter 4.5.2: ``x2`` must
+respond to a 1-LSB change of the input, which needs ``log2(1/a2)`` fraction
+bits, and ``x1`` needs ``log2(1/(a1 a2))``. The 0.05 Hz high-pass has
+``a1 a2 = 9.9e-8``, which asks for 23.3 bits, so the word has 24.
+
+An error analysis confirms that this is ample. Each rounded product adds an
+error of at most half a fraction LSB. Its effect on the output is bounded by
+the L1 norm of the impulse response from the point where it enters to the
+chain output. The design script sums these norms over all five rounded
+products of every section, with the later sections included, for every
+setting. The worst bound is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fraction bits
+     - Worst error bound, output LSB
+   * - 12
+     - 0.77
+   * - 14
+     - 0.19
+   * - 16
+     - 0.048
+   * - 20
+     - 0.003
+   * - 24
+     - 0.0002
+
+With 24 fraction bits the output therefore differs from an exact computation
+with the same quantized coefficients by at most the final rounding (0.5 LSB)
+plus 0.0002 LSB, as long as nothing saturates. The 0.05 Hz high-pass is the
+largest contributor, because an error in its ``x1`` has a DC gain of ``1/a1``
+(about 4,500).
+
+The overflow bits cover the state gains of the standard sections. The
+largest is the notch ``x1``, whose peak gain is the notch quality factor (10
+at 50 Hz, 12 at 60 Hz), so a full-scale sinusoid at the notch frequency stays
+inside 16 times full scale. Inputs that exceed the range saturate and do not
+wrap.
+
+Microprogram
+------------
+
+Each lead runs the same 32 instructions. ``V`` and ``SIGMA`` are working
+registers shared by the leads, ``IN`` is the lead's captured input sample and
+``OUT`` its output register. ``X1`` and ``X2`` are the states of the section
+named in the row. An instruction marked *first* starts an accumulation and
+one marked *last* writes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Operation
+   * - 0
+     - ``V = IN``
+   * - 1 to 10
+     - high-pass section, in the order below
+   * - 11 to 20
+     - notch section
+   * - 21 to 30
+     - low-pass section
+   * - 31
+     - ``OUT = V``, rounded to 24 bits
+
+The ten steps of a section are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Operand
+     - Coefficient
+     - Accumulation
+   * - 1
+     - ``V``
+     - +1
+     - first
+   * - 2
+     - ``X1``
+     - -1
+     -
+   * - 3
+     - ``X2``
+     - -1
+     - last, to ``SIGMA``
+   * - 4
+     - ``X1``
+     - ``c1``
+     - first
+   * - 5
+     - ``X2``
+     - ``c2``
+     -
+   * - 6
+     - ``SIGMA``
+     - ``d``
+     - last, to ``V``
+   * - 7
+     - ``X1``
+     - +1
+     - first
+   * - 8
+     - ``X2``
+     - ``a1``
+     - last, to ``X1``
+   * - 9
+     - ``X2``
+     - +1
+     - first
+   * - 10
+     - ``SIGMA``
+     - ``a2``
+     - last, to ``X2``
+
+Note that ``y`` is accumulated as ``c1 x1 + c2 x2 + d sigma``. The order of
+terms matters only when a partial sum saturates.
+
+A bypassed section skips its ten steps, so its output is its input and its
+states hold their values until the bypass is removed. The leads run in the
+order 0, 1, 2.
+
+Coefficient banks
+-----------------
+
+The engine holds an active bank, which the microprogram reads, and a shadow
+bank, which software edits. Each bank holds 15 coefficients and the three
+bypass bits. A commit copies the whole shadow bank into the active bank, so
+the shadow always equals the active set plus the edits made since the last
+commit, and a later commit never reverts an earlier one. Filter states are
+kept across a commit.
+
+``COND_COEF_INDEX`` addresses the shadow bank as follows. Indices not listed
+read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Section
+     - Coefficients, in index order
+   * - 0 to 4
+     - high-pass
+     - ``a1``, ``a2``, ``d``, ``c1``, ``c2``
+   * - 8 to 12
+     - notch
+     - ``a1``, ``a2``, ``d``, ``c1``, ``c2``
+   * - 16 to 20
+     - low-pass
+     - ``a1``, ``a2``, ``d``, ``c1``, ``c2``
+
+The port behaviour is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Effect
+   * - ``select_write_i``
+     - loads the standard coefficients of the three settings in ``select_i`` [2:0] and the bypass bits ``select_i`` [6:4] into the shadow bank, replacing every earlier edit
+   * - ``coef_write_i``
+     - writes ``coef_data_i`` into the shadow coefficient at ``coef_index_i``
+   * - ``coef_data_o``
+     - shadow coefficient at ``coef_index_i``, combinational
+   * - ``commit_i``
+     - requests a commit
+
+A commit takes effect in the first cycle, at or after the request, in which
+``in_valid_i`` is high. At that clock edge the shadow bank is copied into the
+active bank and the program of that tick, which starts in the next cycle,
+uses the new coefficients. ``commit_pending_o`` is high from the cycle after
+the request up to and including the cycle of the copy, and ``committed_o``
+is high for one cycle in the cycle after the copy. A commit requested in the
+same cycle as ``in_valid_i`` therefore takes effect for that tick and
+``commit_pending_o`` does not rise. A request that arrives while a program
+runs waits for the next tick, so no tick is ever computed with a mix of the
+two banks.
+
+The register block refuses ``COND_SELECT``, ``COND_COEF_DATA`` and
+``COND_COMMIT`` writes while a commit is pending, and the engine asserts that
+no ``select_write_i``, ``coef_write_i`` or ``commit_i`` arrives while
+``commit_pending_o`` is high.
+
+After reset both banks hold the high-pass at 0.5 Hz, the notch at 50 Hz and
+the low-pass at 40 Hz, none bypassed, which is ``COND_SELECT`` = 0x01.
+
+Standard sections
+-----------------
+
+``scripts/design_cond.py`` designs the sections with SciPy (Butterworth
+high-pass and low-pass, and a notch with a 5 Hz bandwidth), maps them to the
+delta form and quantizes them. ``rtl/rbl_cond_table.sv`` is generated from the
+same script. The table gives the data words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - ``select_i`` bit
+     - ``a1``
+     - ``a2``
+     - ``d``
+     - ``c1``
+     - ``c2``
+   * - high-pass 0.05 Hz
+     - [0] = 0
+     - 0x170747
+     - 0x160747
+     - 0x0A0400
+     - 0x000000
+     - 0x000000
+   * - high-pass 0.5 Hz
+     - [0] = 1
+     - 0x13048A
+     - 0x12048D
+     - 0x0B07FB
+     - 0x000000
+     - 0x000000
+   * - notch 50 Hz
+     - [1] = 0
+     - 0x0B060E
+     - 0x0D0413
+     - 0x0B07E0
+     - 0x0A0400
+     - 0x0B060E
+   * - notch 60 Hz
+     - [1] = 1
+     - 0x0B068A
+     - 0x0D056A
+     - 0x0B07E0
+     - 0x0A0400
+     - 0x0B068A
+   * - low-pass 40 Hz
+     - [2] = 0
+     - 0x0D04DA
+     - 0x0C05A4
+     - 0x1106D7
+     - 0x0A0400
+     - 0x0D04DA
+   * - low-pass 150 Hz
+     - [2] = 1
+     - 0x0C06B3
+     - 0x0A0502
+     - 0x0D0432
+     - 0x0A0400
+     - 0x0C06B3
+
+The frequency responses of these quantized sections and the group delay of
+the chain are listed in the conditioning filter response page. At QRS
+frequencies (10 to 20 Hz) the whole chain delays the signal by at most
+7.4 ms with the 40 Hz low-pass and at most 2.9 ms with the 150 Hz low-pass.
+The 40 Hz low-pass alone accounts for 5.9 to 6.6 ms of that.
+
+Output
+------
+
+At ``in_valid_i`` the engine captures ``in_i`` and ``timebase_i``. When the
+program of all three leads has finished, ``out_valid_o`` is high for one
+cycle and ``out_o`` changes to the new values. It holds them until the next
+strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``out_o.index``
+     - ``timebase_i`` in the ``in_valid_i`` cycle
+   * - ``out_o.sample[l]``
+     - 24-bit output of the chain of lead ``l``
+   * - ``out_o.beat_sample[l]``
+     - ``sample[l] >>> beat_shift_i`` (arithmetic), clamped to 16 bits, with ``beat_shift_i`` taken in the strobe cycle
+   * - ``out_o.saturated[l]``
+     - ``in_i.saturated[l]`` of the ``in_valid_i`` cycle
+
+``out_valid_o`` is high exactly 120 cycles after ``in_valid_i`` (a strobe in
+cycle t gives the output in cycle t + 120), whatever the bypass bits and
+coefficients. The program itself takes at most 119 cycles, and a bypassed
+section only shortens it, so the output waits for a fixed count instead. The
+interval between two ``in_valid_i`` strobes must be at least 128 cycles, and
+the engine asserts it. The decimator delivers one every 8,192 cycles.
+
+Reset and clear
+---------------
+
+``rst_ni`` zeros every state, the working registers and ``out_o``, stops the
+program, clears a pending commit and loads the reset coefficients into both
+banks. ``clear_i`` zeros the states, the working registers and ``out_o`` and
+stops a running program, so that tick produces no ``out_valid_o``. It keeps
+both coefficient banks and a pending commit, because these follow the
+registers, which a soft reset keeps. An ``in_valid_i`` in the cycle of
+``clear_i`` is ignored. One in the next cycle starts a normal tick from zero
+states.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock, active-low asynchronous reset
+   * - ``clear_i``
+     - in
+     - 1
+     - synchronous clear of the signal path
+   * - ``timebase_i``
+     - in
+     - ``tick_t``
+     - tick index, captured at ``in_valid_i``
+   * - ``select_i``, ``select_write_i``
+     - in
+     - 7, 1
+     - ``COND_SELECT`` value and its write strobe
+   * - ``coef_index_i``
+     - in
+     - 8
+     - ``COND_COEF_INDEX``
+   * - ``coef_data_i``, ``coef_write_i``
+     - in
+     - 32, 1
+     - ``COND_COEF_DATA`` write value and strobe
+   * - ``commit_i``
+     - in
+     - 1
+     - ``COND_COMMIT`` write of 1
+   * - ``beat_shift_i``
+     - in
+     - 4
+     - ``BEAT_SHIFT``
+   * - ``commit_pending_o``
+     - out
+     - 1
+     - a commit is pending
+   * - ``coef_data_o``
+     - out
+     - 32
+     - ``COND_COEF_DATA`` read value
+   * - ``committed_o``
+     - out
+     - 1
+     - one-cycle pulse when a commit takes effect
+   * - ``in_valid_i``, ``in_i``
+     - in
+     - 1, ``dec_sample_t``
+     - decimated sample, one per tick
+   * - ``out_valid_o``, ``out_o``
+     - out
+     - 1, ``cond_sample_t``
+     - conditioned sample, one per tick

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Compare conditioned samples with a double-precision model of the same filters."""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "scripts"))
+import design_cond  # noqa: E402
+
+LIMIT_LSB = 2.0
+# Final rounding plus the worst rounding bound of the conditioning page, with margin
+ANALYSIS_LSB = 0.501
+SAMPLE_MAX = (1 << 23) - 1
+SAMPLE_MIN = -(1 << 23)
+
+
+def coefficient(word):
+    mantissa, shift = design_cond.unpack_word(word)
+    return mantissa * 2.0**-shift
+
+
+def read_epochs(path):
+    epochs = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            number, restart, bypass = (int(f) for f in fields[:3])
+            words = [int(f, 16) for f in fields[3:]]
+            if len(words) != 15:
+                raise ValueError(f"bad epoch line: {line.strip()}")
+            epochs[number] = (restart, bypass, words)
+    return epochs
+
+
+def label(bypass, words):
+    """Name a coefficient set by its select value, or as edited."""
+    for select in range(128):
+        if select & 8 or (select >> 4) != bypass:
+            continue
+        standard, _ = design_cond.standard_words(select)
+        if [standard[8 * (k // 5) + k % 5] for k in range(15)] == words:
+            return f"select 0x{select:02x}"
+    return f"edited, bypass {bypass}"
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check_cond.py OUTDIR")
+        return 2
+    outdir = sys.argv[1]
+    epochs = read_epochs(os.path.join(outdir, "epochs.txt"))
+    ticks = np.loadtxt(os.path.join(outdir, "ticks.txt"), dtype=np.int64, ndmin=2)
+    if ticks.size == 0:
+        print("no ticks to check")
+        print("TEST FAILED")
+        return 1
+    print(f"checking {len(ticks)} ticks in {len(epochs)} coefficient epochs")
+
+    states = np.zeros((3, 2, 3))
+    current = None
+    worst = {}
+    worst_all = 0.0
+    worst_tick = None
+    for row in ticks:
+        number = int(row[0])
+        restart, bypass, words = epochs[number]
+        if number != current:
+            if restart:
+                states[:] = 0.0
+            coef = [[coefficient(words[5 * s + k]) for k in range(5)] for s in range(3)]
+            name = label(bypass, words)
+            current = number
+
+        # Run the three sections in double precision
+        value = row[2:5].astype(float)
+        for section in range(3):
+            if (bypass >> section) & 1:
+                continue
+            a1, a2, d, c1, c2 = coef[section]
+            x1, x2 = states[section]
+            sigma = value - x1 - x2
+            value = d * sigma + c1 * x1 + c2 * x2
+            states[section, 0] = x1 + a1 * x2
+            states[section, 1] = x2 + a2 * sigma
+        expected = np.clip(value, SAMPLE_MIN, SAMPLE_MAX)
+
+        error = np.abs(row[5:8] - expected).max()
+        count, previous = worst.get(name, (0, 0.0))
+        worst[name] = (count + 1, max(previous, error))
+        if error > worst_all:
+            worst_all = error
+            worst_tick = (int(row[1]), row[5:8].tolist(), expected.tolist())
+
+    for name in sorted(worst):
+        count, error = worst[name]
+        print(f"  {name:24s} {count:6d} ticks  worst error {error:.3f} LSB")
+    print(f"worst error {worst_all:.3f} LSB over all settings (limit {LIMIT_LSB} LSB)")
+    print(f"analysis bound {ANALYSIS_LSB} LSB: {'met' if worst_all <= ANALYSIS_LSB else 'exceeded'}")
+    print(f"output latency {ticks[:, 8].min()} to {ticks[:, 8].max()} cycles after in_valid_i")
+    if worst_all > LIMIT_LSB or worst_all > ANALYSIS_LSB:
+        index, got, expected = worst_tick
+        print(f"tick {index}: got {got}, expected {[round(e, 3) for e in expected]}")
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
