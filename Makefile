@@ -12,6 +12,9 @@ VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
 
+# The top-level testbench takes the whole design, a unit testbench lists its own RTL
+TB_RTL = $(if $(filter tb_top,$(1)),-f rtl/rbl_sim.f,-f rtl/rbl_common.f rtl/models/fakeram7_2048x39.sv)
+
 .PHONY: all lint test elab mutants clean tb sim
 
 all: lint test elab
@@ -34,7 +37,7 @@ test:
 # Build one testbench: make tb TB=tb_regs
 tb:
 	@mkdir -p $(BUILD)/$(TB)
-	$(VERILATOR) $(VERILATOR_FLAGS) -f rtl/rbl_sim.f -f $(call TB_FLIST,$(TB)) \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(call TB_RTL,$(TB)) -f $(call TB_FLIST,$(TB)) \
 	  --top-module $(TB) -Mdir $(BUILD)/$(TB) -o V$(TB) > $(BUILD)/$(TB)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$(TB)/build.log; exit 1)
 

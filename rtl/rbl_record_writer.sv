@@ -567,6 +567,9 @@ module rbl_record_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_i |-> !aw_valid_q && !w_queue_valid && !tracker_valid);
 
+  a_current_ring_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(current_ring_q) < NumRings);
+
   a_read_channel_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !axi_req_o.ar_valid && !axi_req_o.r_ready);

@@ -583,6 +583,12 @@ module tb_record_writer;
       end
       memory_write();
 
+      // Saturate the model counters like the 32-bit registers
+      for (int index = 0; index < ModelRings; index++) begin
+        if (rings[index].drops > 32'hFFFF_FFFF) rings[index].drops = 32'hFFFF_FFFF;
+        if (rings[index].failed > 32'hFFFF_FFFF) rings[index].failed = 32'hFFFF_FFFF;
+      end
+
       // Offer the oldest response once its delay has passed
       if (!memory_b_valid || axi_req.b_ready) begin
         if (b_queue.size() > 0 && b_queue[0].ready_cycle <= cycle) begin
@@ -595,16 +601,6 @@ module tb_record_writer;
     end else begin
       memory_b_valid <= 1'b0;
       memory_b_resp  <= AxiRespOkay;
-    end
-  end
-
-  // Saturate the model counters like the 32-bit registers
-  always @(negedge clk) begin
-    for (int index = 0; index < ModelRings; index++) begin
-      if (rings[index] != null) begin
-        if (rings[index].drops > 32'hFFFF_FFFF) rings[index].drops = 32'hFFFF_FFFF;
-        if (rings[index].failed > 32'hFFFF_FFFF) rings[index].failed = 32'hFFFF_FFFF;
-      end
     end
   end
 
@@ -1013,6 +1009,7 @@ module tb_record_writer;
         if (error_responses == 0) fail("no error response");
       end
       "errors": begin
+        if (ring_failed[0] != 32'hFFFF_FFFF) fail("RING_FAILED did not saturate");
         if (rings[0].held_cycles == 0 && rings[1].held_cycles == 0) begin
           fail("the head was never held by a second failure");
         end
@@ -1022,6 +1019,7 @@ module tb_record_writer;
       end
       "full_ring": begin
         if (rings[0].room_drops == 0 || rings[1].room_drops == 0) fail("no drop for room");
+        if (ring_drops[0] != 32'hFFFF_FFFF) fail("RING_DROPS did not saturate");
       end
       "fifo_full": begin
         if (rings[0].full_drops == 0) fail("no drop for a full FIFO");
@@ -1100,6 +1098,19 @@ module tb_record_writer;
     end
 
     if (test_name == "enable") enable_sequence();
+
+    // Start the counters just below saturation
+    if (test_name == "full_ring" || test_name == "errors") begin
+      @(negedge clk);
+      $display("%0d force RING_DROPS and RING_FAILED of ring 0 near their maximum", cycle);
+      force dut.g_ring[0].u_ring_state.drops_q = 32'hFFFF_FFF0;
+      force dut.g_ring[0].u_ring_state.failed_q = 32'hFFFF_FFFE;
+      rings[0].drops  = 32'hFFFF_FFF0;
+      rings[0].failed = 32'hFFFF_FFFE;
+      @(negedge clk);
+      release dut.g_ring[0].u_ring_state.drops_q;
+      release dut.g_ring[0].u_ring_state.failed_q;
+    end
 
     for (int done = 0; done < traffic_cycles; done += 5000) begin
       repeat (5000) @(posedge clk);

@@ -260,6 +260,8 @@ module tb_regs;
   task automatic test_reset_values();
     logic [31:0] data;
     $display("check reset values of %0d registers", map.size());
+    apb_read(offset_of("TIME_HI"), data);
+    check("TIME_HI before any TIME_LO read", data, 0);
     foreach (map[index]) begin
       apb_read(map[index].offset, data);
       check($sformatf("reset value of %s", map[index].name), data, map[index].reset);
@@ -794,7 +796,7 @@ module tb_regs;
   endtask
 
   // Interrupt sources in bit order
-  localparam string IrqNames[IrqWidth] = '{
+  string irq_names[IrqWidth] = '{
       "BEAT_RECORD",
       "EVENT_RECORD",
       "SNIPPET_RECORD",
@@ -808,7 +810,6 @@ module tb_regs;
       "SOFT_RESET_DONE",
       "COND_COMMITTED"
   };
-  string irq_names[IrqWidth] = IrqNames;
 
   // Compile-time check of the C header against the register model
   task automatic write_header_check();

@@ -1,0 +1,5 @@
+rtl/rbl_pkg.sv
+rtl/rbl_sync.sv
+rtl/rbl_reset_sync.sv
+rtl/rbl_ram_sp.sv
+rtl/rbl_fifo.sv
