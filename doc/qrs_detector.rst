@@ -138,8 +138,11 @@ Per-tick signals
 ----------------
 
 A lead k is in use at tick n when ``usable_i[k] & lead_enable_i[k]`` is set
-at the strobe of tick n, and it has joined at tick n when it was also in use
-at tick n-1. Let ``x_k[n]`` be the 24-bit signed conditioned sample
+at the strobe of tick n. Each lead counts its consecutive ticks in use in an
+8-bit counter that saturates at 255 and returns to zero on a tick out of use.
+The lead has joined at tick n when the counter, including tick n, is 255.
+The delay keeps the lead out of both signals while its conditioning filters
+recover from lead-off, which otherwise looks like a QRS complex. Let ``x_k[n]`` be the 24-bit signed conditioned sample
 ``tick_i.sample[k]``. Every per-lead register below is zero after reset.
 
 Energy
@@ -166,16 +169,15 @@ detector keeps ``f_k[n-1]`` and ``f_k[n-2]``.
      - ``|f_k[n] - f_k[n-2]| >> 11``
      - 16 bits unsigned
    * - energy ``e[n]``
-     - sum of ``a_k[n]^2`` over the leads joined at n and in use at n-2
+     - sum of ``a_k[n]^2`` over the leads joined at n
      - 34 bits unsigned
    * - smoothed energy ``s[n]``
      - ``s[n-1] - (s[n-1] >> 4) + e[n]``
      - 38 bits unsigned
 
 ``s`` is a first-order smoother with a 16-tick time constant and a gain of
-16. Because the low-pass restarts from the sample when a lead joins, and the
-lead adds to ``e`` only from its third tick in use, a lead that returns from
-lead-off adds no step to the energy.
+16. The low-pass follows the sample until the lead joins, so a lead that
+returns from lead-off adds no step to the energy.
 
 Peak signal
 ^^^^^^^^^^^
@@ -211,8 +213,8 @@ tick n when learning is still running, or when no detection is open and
 The baseline follows offset and wander with a time constant of 64 ticks and
 is held from before a QRS complex until after it, so it is flat across the
 complex and the largest ``p`` falls on the R apex for narrow and wide beats
-alike. A lead that returns from lead-off starts its baseline at its own
-sample, so it adds no step to ``p``.
+alike. A lead that joins starts its baseline at its own sample, so it adds
+no step to ``p``.
 
 Eligible ticks
 ^^^^^^^^^^^^^^
@@ -302,15 +304,24 @@ A noise peak with ``v >= THR >> 1`` is also a search-back candidate.
 Real-time detection
 -------------------
 
-The detector holds an armed bit, clear after reset. An eligible tick with
-``s[n] < THR`` sets it for the following ticks. A tick that reports a
-fiducial clears it, whatever ``s[n]`` is on that tick.
+The detector holds an armed bit, clear after reset. Any tick after learning
+with ``s[n] < THR`` sets it for the following ticks, including ticks inside
+the refractory period. A tick that reports a fiducial clears it, whatever
+``s[n]`` is on that tick. A wide complex whose energy already exceeds the
+threshold when the refractory period ends can therefore still open a
+detection.
 
 A detection opens at tick n (the detection tick ``n0``) when no detection is
 open, tick n is eligible, ``blank_i`` is low at the strobe, the detector is
 armed and ``s[n] >= THR``. The open detection takes the span maximum at
 tick n as its fiducial candidate (value, tick F and blank bit) and sets
 ``epk = s[n]``.
+
+If the span maximum is more than D ticks old at the detection tick
+(``n0 - F > D``, with D of that tick), it is set aside as a fallback, and the candidate becomes
+``p[n0]``, ``n0`` and the blank bit of ``n0``. Such a maximum could only give
+a late beat. It is often the tail of the previous T wave, and the fallback
+lets the complex that follows the crossing take the candidate instead.
 
 While a detection is open, each later tick m does the following, in order:
 
@@ -320,12 +331,14 @@ While a detection is open, each later tick m does the following, in order:
 3. If ``m - F >= 24`` (``ConfirmTicks``), the beat is decided at tick m.
 
 Step 3 is also tried at the detection tick itself. The decision tick is
-therefore ``max(F + 24, n0)``, so a normal decision falls exactly 24 ticks
-after the fiducial, and the detection is closed by the decision.
+therefore ``max(F + 24, n0)`` for the candidate F, so a normal decision falls
+exactly 24 ticks after the fiducial, and the detection is closed by the
+decision.
 
-A decision at tick T reports the fiducial F with the search-back flag clear,
-the pacer flag set to the candidate's blank bit and the late flag set when
-``T - F > D``. A beat that is not late gets an R-sync pulse.
+A decision at tick T reports the candidate, or the fallback when there is one
+and its value is at least the candidate's. The reported fiducial F carries
+the search-back flag clear, the pacer flag set to its blank bit and the late
+flag set when ``T - F > D``. A beat that is not late gets an R-sync pulse.
 
 Blanking
 ^^^^^^^^
@@ -334,8 +347,8 @@ A tick whose strobe sees ``blank_i`` high is blanked. A blanked tick cannot
 open a detection or register a noise peak, but its peak signal still enters
 the span, so the residue of a pacing pulse can become the fiducial. A
 fiducial on a blanked tick carries the pacer flag. Such a beat is decided no
-earlier than the first unblanked tick after the span, so it gets R-sync only
-when the blanking ends within D ticks of the fiducial.
+earlier than the first unblanked tick, so it gets R-sync only when the
+blanking ends within D ticks of the fiducial.
 
 Reporting a fiducial
 ^^^^^^^^^^^^^^^^^^^^
@@ -459,8 +472,8 @@ Reset and clear
 ---------------
 
 ``rst_ni`` and ``clear_i`` return every register to the state given above:
-learning restarts, the levels, smoother, low-pass filters and baselines are
-zero, the RR history holds 1,000, the counters, watermark, ``fiducial_o`` and
+learning restarts, the levels, smoother, use counters, low-pass filters and
+baselines are zero, the RR history holds 1,000, the counters, watermark, ``fiducial_o`` and
 ``rsync_o`` are zero and no detection, candidate or R-sync pulse is pending.
 A tick strobe in the same cycle as ``clear_i`` is ignored, and a tick being
 processed when ``clear_i`` rises is abandoned.
@@ -478,8 +491,8 @@ results of the steps before it:
 5. Open detection update, or a new detection at n.
 6. Real-time decision and its report.
 7. Search-back deadline.
-8. Armed bit (cleared on a report, else set as above), levels, R-sync
-   counter.
+8. Armed bit (cleared on a report, else set when past learning and
+   ``s[n] < THR``), levels, R-sync counter.
 
 Verification
 ------------
@@ -540,8 +553,16 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
    * - ``qrs_rr240``
      - RR 240 ms
      - every beat detected in real time
+   * - ``qrs_broad_premature``, ``qrs_broad_240bpm``
+     - 0.5 to 0.8 mV ventricular complexes with R sigma 22 to 35 ms and large
+       opposite T waves, premature or every second beat at 240 bpm
+     - sensitivity and positive predictivity
    * - ``qrs_lead_off``, ``qrs_lead_enable``
      - one lead railed and unusable for 40 s, or noise on a disabled lead
+     - sensitivity and positive predictivity
+   * - ``qrs_lead_return``
+     - front end of one lead railed for 2 s before the 0.05 Hz high-pass, so
+       the returning lead rings
      - sensitivity and positive predictivity
    * - ``qrs_blank``
      - blanking over the R wave of seven beats
@@ -560,18 +581,24 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
    * - ``qrs_settings_low``, ``qrs_settings_high``
      - register values below and above their clamps
      - clamped values used, as the model predicts
+   * - ``qrs_settings_change``
+     - every register input changed in mid-record
+     - new values take effect from the next strobe
+   * - ``qrs_spacing``
+     - ticks 8 to 48 cycles apart at random
+     - same results as the model, outputs 6 cycles after each strobe
 
-Results of the last run, on 31 tests and 2,409 scored beats:
+Results of the last run, on 36 tests and 2,984 scored beats:
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Result
-   * - statistical records (17.5 minutes, 1,252 beats)
+   * - statistical records (20 minutes, 1,626 beats)
      - 0 missed, 0 false, sensitivity and positive predictivity 100%
    * - all tests
-     - 0 missed, 0 false, 31 of 31 pass, every run equal to the model
+     - 0 missed, 0 false, 36 of 36 pass, every run equal to the model
    * - fiducial distance from the apex, directed tests
      - at most 1 tick (wide beats at 30 bpm), else 0
    * - R-sync after the fiducial
@@ -585,6 +612,6 @@ Results of the last run, on 31 tests and 2,409 scored beats:
 
 A record with twice the noise of the noisiest test (0.1 mV white noise
 and 0.4 mV muscle bursts, 100 s, 147 beats) was also run outside the list.
-It gave a sensitivity of 97.3% and a positive predictivity of 89.9%, with
+It gave a sensitivity of 99.3% and a positive predictivity of 89.6%, with
 the false detections inside the muscle bursts, so the 99.5% figures above
 hold only up to the noise levels of the listed records.

@@ -143,6 +143,7 @@ module rbl_qrs_detector
   logic span_blank;
   level_t threshold;
   level_t half_threshold;
+  logic previous_eligible;
   logic noise_peak;
   logic candidate_new;
   logic held;
@@ -310,9 +311,10 @@ module rbl_qrs_detector
   end
 
   // Classify the energy peak at the previous tick
+  assign previous_eligible = !eligible_gap[ShortWidth-1] && (eligible_gap != '0);
   assign noise_peak = !learning_q && (smooth_previous_q > smooth_older_q)
-                    && (smooth_previous_q >= smooth) && !eligible_gap[ShortWidth-1] && (eligible_gap != '0)
-                    && !blank_previous_q && !open_q && (smooth_previous_q < threshold);
+                    && (smooth_previous_q >= smooth) && previous_eligible && !blank_previous_q
+                    && !open_q && (smooth_previous_q < threshold);
   assign candidate_new = noise_peak && (smooth_previous_q >= half_threshold) && span_valid
                        && (!held_q || smooth_previous_q > held_energy_q);
 
@@ -332,7 +334,7 @@ module rbl_qrs_detector
   // Follow the open detection or open a new one
   assign open_new   = !open_q && eligible && !blank_q && armed_q && (smooth >= threshold);
   assign open_now   = open_q || open_new;
-  assign span_stale = (short_t'(now - span_tick) >= ShortWidth'(ConfirmTicks));
+  assign span_stale = (short_t'(now - span_tick) > ShortWidth'(delay));
 
   always_comb begin
     open_age = open_age_q;
@@ -352,7 +354,7 @@ module rbl_qrs_detector
       episode_peak = smooth;
       fallback_valid = 1'b0;
 
-      // Set a stale span maximum aside so the complex after it gets its full forward span
+      // Set aside a span maximum too old for R-sync, so a complex after it gets the forward span
       if (span_stale) begin
         fallback_valid  = 1'b1;
         fallback_value  = span_value;

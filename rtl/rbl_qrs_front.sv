@@ -18,6 +18,7 @@ module rbl_qrs_front
     output logic    [  PeakWidth-1:0] peak_o
 );
 
+  localparam int unsigned JoinWidth = 8;
   localparam int unsigned FilterShift = 3;
   localparam int unsigned FilterWidth = SampleWidth + FilterShift;
   localparam int unsigned SlopeShift = 8 + FilterShift;
@@ -50,8 +51,7 @@ module rbl_qrs_front
   logic track_q;
   filter_t [NumLeads-1:0] filter_q;
   filter_t [NumLeads-1:0] older_q;
-  logic [NumLeads-1:0] used_previous_q;
-  logic [NumLeads-1:0] used_older_q;
+  logic [NumLeads-1:0][JoinWidth-1:0] use_count_q;
   baseline_t [NumLeads-1:0] baseline_q;
 
   logic [EnergyWidth-1:0] energy_q;
@@ -62,6 +62,7 @@ module rbl_qrs_front
 
   sample_t sample;
   logic use_now;
+  logic [JoinWidth-1:0] use_count_next;
   logic use_joined;
   filter_t filter;
   filter_t filter_next;
@@ -83,9 +84,21 @@ module rbl_qrs_front
     endcase
   end
 
-  assign sample = sample_q[lead];
+  assign sample  = sample_q[lead];
   assign use_now = in_use_q[lead];
-  assign use_joined = use_now && used_previous_q[lead];
+
+  // Count ticks in use, so a lead joins only once its conditioning has settled
+  always_comb begin
+    if (!use_now) begin
+      use_count_next = '0;
+    end else if (use_count_q[lead] != '1) begin
+      use_count_next = use_count_q[lead] + 1'b1;
+    end else begin
+      use_count_next = use_count_q[lead];
+    end
+  end
+
+  assign use_joined = (use_count_next == '1);
   assign filter = filter_q[lead];
   assign baseline = baseline_q[lead];
 
@@ -131,8 +144,7 @@ module rbl_qrs_front
       track_q <= 1'b0;
       filter_q <= '0;
       older_q <= '0;
-      used_previous_q <= '0;
-      used_older_q <= '0;
+      use_count_q <= '0;
       baseline_q <= '0;
       energy_q <= '0;
       peak_sum_q <= '0;
@@ -146,8 +158,7 @@ module rbl_qrs_front
       track_q <= 1'b0;
       filter_q <= '0;
       older_q <= '0;
-      used_previous_q <= '0;
-      used_older_q <= '0;
+      use_count_q <= '0;
       baseline_q <= '0;
       energy_q <= '0;
       peak_sum_q <= '0;
@@ -168,7 +179,7 @@ module rbl_qrs_front
           end
         end
         PhaseLead0, PhaseLead1, PhaseLead2: begin
-          if (use_joined && used_older_q[lead]) begin
+          if (use_joined) begin
             energy_q <= energy_q + EnergyWidth'(square);
           end
           if (use_joined) begin
@@ -177,8 +188,7 @@ module rbl_qrs_front
           filter_q[lead] <= filter_next;
           older_q[lead] <= filter;
           baseline_q[lead] <= baseline_next;
-          used_older_q[lead] <= used_previous_q[lead];
-          used_previous_q[lead] <= use_now;
+          use_count_q[lead] <= use_count_next;
           phase_q <= phase_e'(phase_q + 3'd1);
         end
         PhaseSmooth: begin

@@ -35,11 +35,16 @@ def number_list(text):
 class Morphology:
     """Waves of one beat shape as (centre s, width s, amplitude mV, lead gains)."""
 
-    def __init__(self, rng, wide, narrow_only=False):
+    def __init__(self, rng, wide, narrow_only=False, broad=False):
         self.waves = []
         axis = rng.uniform(0.5, 1.0, LEADS) * rng.choice([-1.0, 1.0], LEADS, p=[0.25, 0.75])
         axis[0] = abs(axis[0])
-        if wide:
+        if broad:
+            # Very wide ventricular complex with a large opposite T wave
+            self.add(0.0, rng.uniform(0.022, 0.035), rng.uniform(2.0, 2.6), axis)
+            self.add(rng.uniform(0.2, 0.26), rng.uniform(0.05, 0.07),
+                     -rng.uniform(0.6, 1.0), axis)
+        elif wide:
             r_width = rng.uniform(0.014, 0.022)
             self.add(0.0, r_width, rng.uniform(1.2, 2.0), axis)
             self.add(rng.uniform(0.045, 0.06), rng.uniform(0.015, 0.025),
@@ -146,7 +151,12 @@ def main():
     beats = beat_times(spec, rng, seconds)
     wide_all = spec.get("shape") == "wide"
     normal = Morphology(rng, wide_all, narrow_only=spec.get("shape") == "narrow")
-    ventricular = [Morphology(rng, True) for _ in range(2)]
+    broad = spec.get("vshape") == "broad"
+    ventricular = [Morphology(rng, True, broad=broad) for _ in range(2)]
+    every = int(spec.get("vevery", "0"))
+    if every:
+        for number in range(1, len(beats), every):
+            beats[number][2] = "V"
     weak = set(number_list(spec.get("weak", "")))
     spiked = set(number_list(spec.get("spike", "")))
     if "spikeevery" in spec:
@@ -161,6 +171,7 @@ def main():
             kinds.append(None)
             continue
         scale = weak_scale if number in weak else 1.0
+        scale *= float(spec.get("gain", "1"))
         scale *= rng.uniform(0.9, 1.1) if "rr" not in spec else 1.0
         shape = ventricular[number % 2] if kind == "V" or number in spiked else normal
         shape.render(clean, time, scale, rr)
@@ -195,6 +206,11 @@ def main():
         noisy[:, spike:spike + 2] += 5.0
         spike_ticks.append(spike)
 
+    # Electrode off: the front end rails, and the filters ring when it returns
+    if "offraw" in spec:
+        lead, start, stop = number_list(spec["offraw"])
+        noisy[lead, start:stop] = SAMPLE_MAX / LSB_PER_MV
+
     conditioned = condition(noisy, spec)
     reference = condition(clean, spec)
     samples = np.clip(np.round(conditioned * LSB_PER_MV), -SAMPLE_MAX - 1, SAMPLE_MAX)
@@ -207,6 +223,9 @@ def main():
         usable[lead, start:stop] = 0
         samples[lead, start:stop] = SAMPLE_MAX - rng.integers(0, 1 << 16, stop - start)
     # Blank the span around each paced beat, as the pacer detector will
+    if "offraw" in spec:
+        lead, start, stop = number_list(spec["offraw"])
+        usable[lead, start:stop] = 0
     if "alloff" in spec:
         start, stop = number_list(spec["alloff"])
         usable[:, start:stop] = 0

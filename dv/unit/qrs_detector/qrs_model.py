@@ -13,6 +13,7 @@ import sys
 LEADS = 3
 CONFIRM = 24
 LEARN_TICKS = 2048
+JOIN_TICKS = 255
 SPAN_AFTER = 63
 RR_INITIAL = 1000
 DROP_AGE = 4096 - 1 - 128
@@ -38,8 +39,7 @@ class Detector:
             self.watermarks.append((tick, 0))
         self.filtered = [0] * LEADS
         self.older = [0] * LEADS
-        self.used_previous = [False] * LEADS
-        self.used_older = [False] * LEADS
+        self.use_count = [0] * LEADS
         self.baseline = [0] * LEADS
         self.smooth = 0
         self.learn_count = 0
@@ -77,6 +77,8 @@ class Detector:
 
     def step(self, n, samples, usable, blank):
         cfg = self.settings
+        if 0 <= cfg.get("change_at", -1) <= n:
+            cfg = {key: cfg.get(key + "_after", value) for key, value in cfg.items()}
         delay = clamp(cfg["delay"], 24, 32)
         width = max(cfg["width"], 1)
         refractory = max(cfg["refractory"], 198)
@@ -89,12 +91,13 @@ class Detector:
         peak = 0
         for k in range(LEADS):
             x = samples[k]
-            joined = in_use[k] and self.used_previous[k]
+            self.use_count[k] = min(self.use_count[k] + 1, JOIN_TICKS) if in_use[k] else 0
+            joined = self.use_count[k] == JOIN_TICKS
             if joined:
                 filtered = self.filtered[k] + x - (self.filtered[k] >> 3)
             else:
                 filtered = x << 3
-            if joined and self.used_older[k]:
+            if joined:
                 slope = abs(filtered - self.older[k]) >> 11
                 energy += slope * slope
             if joined:
@@ -105,8 +108,6 @@ class Detector:
                 self.baseline[k] = x << 6
             self.older[k] = self.filtered[k]
             self.filtered[k] = filtered
-            self.used_older[k] = self.used_previous[k]
-            self.used_previous[k] = in_use[k]
         s = self.smooth - (self.smooth >> 4) + energy
         self.smooth = s
 
@@ -161,7 +162,7 @@ class Detector:
                 self.cand = span
                 self.epk = s
                 self.fallback = None
-                if n - span[1] >= CONFIRM:
+                if n - span[1] > delay:
                     self.fallback = span
                     self.cand = (peak, n, blank)
             if self.open and n - self.cand[1] >= CONFIRM:

@@ -91,6 +91,13 @@ module tb_qrs_detector;
   int refractory_setting;
   int pause_setting;
   int enable_setting;
+  longint change_at;
+  int delay_after;
+  int width_after;
+  int refractory_after;
+  int pause_after_change;
+  int enable_after;
+  int spacing_extra;
   longint clear_at;
   int min_se;
   int min_ppv;
@@ -102,6 +109,21 @@ module tb_qrs_detector;
 
   function automatic int clamp(int value, int low, int high);
     return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // Register values seen by the strobe of a tick
+  function automatic int delay_at(longint index);
+    return clamp(
+        (change_at >= 0 && index >= change_at) ? delay_after : delay_setting,
+        int'(RsyncDelayMin),
+        int'(RsyncDelayMax)
+    );
+  endfunction
+
+  function automatic int width_at(longint index);
+    int value;
+    value = (change_at >= 0 && index >= change_at) ? width_after : width_setting;
+    return (value == 0) ? 1 : value;
   endfunction
 
   task automatic fail(string message);
@@ -182,6 +204,12 @@ module tb_qrs_detector;
     $fdisplay(handle, "pause %0d", pause_setting);
     $fdisplay(handle, "enable %0d", enable_setting);
     $fdisplay(handle, "clear_at %0d", clear_at);
+    $fdisplay(handle, "change_at %0d", change_at);
+    $fdisplay(handle, "delay_after %0d", delay_after);
+    $fdisplay(handle, "width_after %0d", width_after);
+    $fdisplay(handle, "refractory_after %0d", refractory_after);
+    $fdisplay(handle, "pause_after %0d", pause_after_change);
+    $fdisplay(handle, "enable_after %0d", enable_after);
     $fclose(handle);
   endtask
 
@@ -192,13 +220,16 @@ module tb_qrs_detector;
     tick_t watermark_seen;
     bit clear_seen;
     int phase;
+    int spacing;
 
     label = -1;
     rsync_seen = 1'b0;
     watermark_seen = '0;
     clear_seen = 1'b0;
     for (int position = 0; position <= stim_index.size(); position++) begin
-      for (phase = 0; phase < int'(TickSpacing); phase++) begin
+      spacing = int'(TickSpacing) +
+          ((spacing_extra > 0) ? int'($urandom_range(0, spacing_extra)) : 0);
+      for (phase = 0; phase < spacing; phase++) begin
         @(negedge clk);
 
         // Observe outputs of the last tick, or of a clear in the cycle before
@@ -244,15 +275,22 @@ module tb_qrs_detector;
               tick.sample[lead] = sample_t'(stim_sample[lead][position]);
             end
             usable = NumLeads'(stim_usable[position]);
-            blank  = stim_blank[position][0];
-            label  = stim_index[position];
+            if (change_at >= 0 && stim_index[position] >= change_at) begin
+              lead_enable = NumLeads'(enable_after);
+              rsync_delay = 6'(delay_after);
+              rsync_width = 8'(width_after);
+              refractory = 12'(refractory_after);
+              pause = 12'(pause_after_change);
+            end
+            blank = stim_blank[position][0];
+            label = stim_index[position];
           end else if (position + 1 < stim_index.size() && stim_index[position+1] == clear_at) begin
             // Reset ends, or clear is high, in the cycle before the next strobe
-            if (use_reset && phase == int'(TickSpacing) - 2) begin
+            if (use_reset && phase == spacing - 2) begin
               rst_n = 1'b0;
               clear_seen = 1'b1;
               label = clear_at;
-            end else if (phase == int'(TickSpacing) - 1) begin
+            end else if (phase == spacing - 1) begin
               if (use_reset) begin
                 rst_n = 1'b1;
               end else begin
@@ -340,6 +378,8 @@ module tb_qrs_detector;
       if (fiducials[i].search_back || fiducials[i].late) begin
         continue;
       end
+      delay = delay_at(fiducials[i].label);
+      width = width_at(fiducials[i].tick + delay);
       if (fiducials[i].label - fiducials[i].tick > delay) begin
         fail($sformatf(
              "beat %0d decided %0d ticks late without the late flag",
@@ -454,7 +494,7 @@ module tb_qrs_detector;
       beats[b].fiducial = best;
       true_positive++;
       if (!fiducials[best].search_back && !fiducials[best].late) begin
-        latency = int'(fiducials[best].tick - beats[b].tick) + delay;
+        latency = int'(fiducials[best].tick - beats[b].tick) + delay_at(fiducials[best].label);
         latency_min = (latency < latency_min) ? latency : latency_min;
         latency_max = (latency > latency_max) ? latency : latency_max;
       end
@@ -592,6 +632,15 @@ module tb_qrs_detector;
     if (!$value$plusargs("refractory=%d", refractory_setting)) refractory_setting = 200;
     if (!$value$plusargs("pause=%d", pause_setting)) pause_setting = 2000;
     if (!$value$plusargs("enable=%d", enable_setting)) enable_setting = 7;
+    if (!$value$plusargs("change_at=%d", change_at)) change_at = -1;
+    if (!$value$plusargs("delay_after=%d", delay_after)) delay_after = delay_setting;
+    if (!$value$plusargs("width_after=%d", width_after)) width_after = width_setting;
+    if (!$value$plusargs("refractory_after=%d", refractory_after)) begin
+      refractory_after = refractory_setting;
+    end
+    if (!$value$plusargs("pause_after=%d", pause_after_change)) pause_after_change = pause_setting;
+    if (!$value$plusargs("enable_after=%d", enable_after)) enable_after = enable_setting;
+    if (!$value$plusargs("spacing_extra=%d", spacing_extra)) spacing_extra = 0;
     if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = -1;
     if (!$value$plusargs("min_se=%d", min_se)) min_se = 995;
     if (!$value$plusargs("min_ppv=%d", min_ppv)) min_ppv = 995;
@@ -619,7 +668,7 @@ module tb_qrs_detector;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    $display("tb: driving ticks %0d cycles apart", TickSpacing);
+    $display("tb: driving ticks %0d to %0d cycles apart", TickSpacing, TickSpacing + spacing_extra);
     run_record();
     write_results();
     check_rules();
