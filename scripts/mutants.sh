@@ -42,7 +42,7 @@ draw() {
   local seed=$1 test=$2 half=$3 count=$(($3 + $4))
   shift 4
   local control=0 data=0 id
-  [[ -f $table ]] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product.\n# id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+  [[ -f $table ]] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product.\n# id\tfile\tline\tkind\told line\tnew line\ttest\twaiver\n' > "$table"
   id=$(grep -vc '^#' "$table")
   while read -r place; do
     local file=${place%%:*} line=${place##*:} text kind fault from to
@@ -59,7 +59,10 @@ draw() {
     from=${fault%%$'\t'*}
     to=${fault#*$'\t'}
     id=$((id + 1))
-    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$kind" "$from" "$to" "$test" >> "$table"
+    local old new
+    old=$(sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$text")
+    new=${old/"$from"/"$to"}
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$file" "$line" "$kind" "$old" "$new" "$test" >> "$table"
     echo "drew M$(printf %02d $id) $kind $file:$line"
     (( control + data >= count )) && break
   done < <(for file in "$@"; do candidates "$file"; done \
@@ -68,23 +71,28 @@ draw() {
 
 # Apply one row to a copy and run its test; print the outcome
 run_one() {
-  local id=$1 file=$2 line=$3 from=$4 to=$5 test=$6
-  local copy="$build/mutants/$id" text
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$build/mutants/$id" found
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv scripts Makefile "$copy/"
-  text=$(sed -n "${line}p" "$copy/$file")
-  if [[ "$text" != *"$from"* ]]; then
+
+  # Find the drawn line by its text, nearest to where it was drawn
+  found=$(awk -v old="$old" -v n="$line" '
+    { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == old { d = NR - n; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$file")
+  if [[ -z "$found" ]]; then
     echo "$id line-gone"
     return
   fi
-  awk -v n="$line" -v from="$from" -v to="$to" \
-    'NR == n { i = index($0, from); $0 = substr($0, 1, i - 1) to substr($0, i + length(from)) } { print }' \
+  awk -v n="$found" -v new="$new" \
+    'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
     "$file" > "$copy/$file"
   grep -h "^$test[[:space:]]*|" dv/lists/*.txt > "$copy/mutant.txt"
   if (cd "$copy" && BUILD=build bash scripts/run_tests.sh mutant.txt > run.log 2>&1); then
     echo "$id survived"
-  elif grep -q "^build " "$copy/run.log" && ! ls "$copy"/build/*/V* > /dev/null 2>&1; then
+  elif grep -q "^build of" "$copy/run.log"; then
     echo "$id build-error"
   else
     echo "$id killed"
@@ -99,8 +107,8 @@ case ${1:-} in
   run)
     export -f run_one
     export build
-    grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind from to test waiver; do
-      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$from" "$to" "$test"
+    grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
     done | xargs -0 -n 6 -P "${JOBS:-4}" bash -c 'run_one "$@"' _ | sort | tee "$build/mutants.txt"
     killed=$(grep -c ' killed$' "$build/mutants.txt")
     waived=0
