@@ -69,10 +69,13 @@ timebase register holds the index of the new tick and increments after it.
 The conditioning engine captures the timebase with the sample and runs its
 microprogram, which finishes within 1,024 cycles. Signal quality adds the
 flags and drives the tick bus one strobe per tick. The QRS detector and the
-lifting engine both start on the tick bus strobe. The lifting engine raises
-``done_valid_o`` with the tick index once every lifting step of that tick is
-written, within 256 cycles. The beat tracker runs its per-tick work after
-that strobe, so every coefficient final at a tick can be read in that tick.
+lifting engine both start on the tick bus strobe. The detector reports a
+fiducial and updates the watermark 6 cycles after the strobe. The lifting
+engine raises ``done_valid_o`` with the tick index exactly 32 cycles after
+the strobe, once every lifting step of that tick is written. The beat tracker
+runs its per-tick work after that, so every coefficient final at a tick can
+be read in that tick, and a fiducial and watermark reported for a tick are
+taken in the work of the same tick.
 
 Tick-rate interfaces are valid-only. The producer's schedule guarantees the
 spacing, and each consumer states the minimum spacing it needs and asserts
