@@ -158,10 +158,10 @@ A descriptor of a beat is due at ``T`` when:
 
 In step 4 the tracker takes the beats in fiducial order (the beat allocated at
 ``T`` last). For each beat with a valid model it goes through descriptor
-indices 0 to ``F - 1``, where ``F`` is ``feature_count_i`` of the beat's
+indices 0 to ``N - 1``, where ``N`` is ``feature_count_i`` of the beat's
 bank, and posts every due descriptor with ``post_o.slot``, ``post_o.feature``
 (the index) and ``post_o.value``, one per cycle at most. A beat allocated
-without a valid model, or with ``F = 0``, gets no posts. Each feature of a
+without a valid model, or with ``N = 0``, gets no posts. Each feature of a
 beat is posted exactly once.
 
 Quality mask
@@ -211,6 +211,8 @@ Reset and clear
 
 ``rst_ni`` and ``clear_i`` free every slot without a record and forget the
 pending fiducial, the previous fiducial, the RR history and both counters.
+Every output is zero from the first cycle after either until its first
+strobe.
 The lifting engine must be cleared in the same cycle so the zero rule of the
 read port applies to the same ticks.
 
@@ -271,7 +273,7 @@ Ports
    * - ``feature_count_i``
      - in
      - 2 x 7
-     - feature count ``F`` of each bank
+     - feature count ``N`` of each bank
    * - ``alloc_valid_o``, ``alloc_o``
      - out
      - ``alloc_t``
@@ -330,7 +332,7 @@ thousands of ticks in a few seconds.
    * - ``tracker_clear``
      - ``clear_i``, and later ``rst_ni``, in the middle of a tick's work with two beats in flight, each followed by a fiducial in the first cycle after it
    * - ``tracker_random``
-     - a long random mix of the above
+     - a long random mix of the above, with one ``clear_i`` in the middle of a tick's work
 
 Results
 ^^^^^^^
@@ -384,9 +386,9 @@ value, slot, index, order and tick.
      - 8
      - 504
    * - ``tracker_random``
-     - 40
+     - 40 (1 lost to ``clear_i``)
      - 1,536
-     - 40
+     - 39
      - 907
 
 Between 7% and 11% of the posts sit at a saturation limit, so the 16-bit

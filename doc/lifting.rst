@@ -137,7 +137,8 @@ case, units downstream see the same timing on every tick, well inside the
 256-cycle budget. Every coefficient that the table above calls final after
 tick ``n`` can be read from the cycle of ``done_valid_o`` on, and the RAMs
 serve reads again from the cycle after the last write. ``done_tick_o`` holds
-its value until the next strobe.
+its value until the next strobe and is zero from reset or ``clear_i`` to the
+first one.
 
 The tick index must increase by one from one strobe to the next and ticks
 must be at least 40 cycles apart. Both are asserted.
@@ -252,7 +253,7 @@ Results
 
 Run with ``BUILD=build_beat bash scripts/run_tests.sh dv/lists/lifting_engine.txt``
 (seed 1, random initial state, assertions on). All four tests pass, and they
-also pass with seeds 2 to 6.
+also pass with seeds 2 to 10.
 
 .. list-table::
    :header-rows: 1

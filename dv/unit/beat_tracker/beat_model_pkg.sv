@@ -125,6 +125,7 @@ package beat_model_pkg;
 
     longint earliest_verdict;
     int errors;
+    int rest_checks;
     int posts_checked;
     int saturated_posts;
     int records;
@@ -136,6 +137,7 @@ package beat_model_pkg;
     function new(string test);
       this.test = test;
       errors = 0;
+      rest_checks = 0;
       posts_checked = 0;
       saturated_posts = 0;
       records = 0;
@@ -334,6 +336,10 @@ package beat_model_pkg;
               bank_events.push_back('{tick - 100, $urandom_range(1), 1'b1, $urandom_range(3) != 0});
             end
           end
+
+          // One clear somewhere in the middle of a tick's work
+          clear_tick   = plans[count/2].report + $urandom_range(300);
+          clear_offset = 40 + $urandom_range(400);
         end
         default: begin
           for (int beat = 0; beat < 6; beat++) begin
@@ -950,6 +956,7 @@ package beat_model_pkg;
         fail("never three beats in flight with post-RR pending");
       end
       if (posts_checked == 0) fail("no post was checked");
+      if (rest_checks == 0) fail("outputs were never checked after a reset");
     endfunction
   endclass
 

@@ -136,12 +136,25 @@ module tb_beat_tracker;
   // Observe everything the tracker sees or sends at each clock edge
   longint work_start;
   int work_cycles;
+  bit quiet;
   initial begin
     cycle = 0;
     work_start = -1;
+    quiet = 1'b1;
     forever begin
       @(posedge clk);
       cycle++;
+
+      // Outputs read zero in the first cycle after a reset or clear
+      if (rst_n && !clear && quiet) begin
+        if (post_valid || post != '0 || beat_valid || beat != '0 || alloc_valid || alloc != '0
+            || beat_count != '0 || bank_busy != '0 || read_req) begin
+          model.fail("tracker outputs not at rest after reset or clear");
+        end
+        model.rest_checks++;
+      end
+      quiet = !rst_n || clear;
+
       if (rst_n && !clear) begin
         // A record leaves one cycle after its slot is freed, so take it first
         if (beat_valid) model.recorded(beat, cycle);
@@ -153,6 +166,7 @@ module tb_beat_tracker;
         if (alloc_valid) model.allocated(alloc, cycle, bank_busy);
         if (post_valid) model.posted(post, cycle);
         if (overflow) model.fail("slot overflow pulse");
+        if (overflow_count != '0) model.fail($sformatf("slot overflow count %0d", overflow_count));
         if (work_start >= 0 && dut.phase_q == 3'd0 && !lift_done_valid) begin
           work_cycles = int'(cycle - work_start);
           if (work_cycles > model.max_work_cycles) model.max_work_cycles = work_cycles;

@@ -74,13 +74,27 @@ module tb_lifting_engine;
   // Count cycles and check the arbiter when requests meet
   int both_requests;
   int held_by_lifting;
+  int rest_checks;
+  bit quiet;
   initial begin
     cycle = 0;
     both_requests = 0;
     held_by_lifting = 0;
+    rest_checks = 0;
+    quiet = 1'b1;
     forever begin
       @(posedge clk);
       cycle++;
+
+      // Outputs read zero in the first cycle after a reset or clear
+      if (rst_n && !clear && quiet) begin
+        if (done_valid || done_tick != '0 || feature_rvalid || snippet_rvalid) begin
+          fail("outputs not at rest after reset or clear");
+        end
+        rest_checks++;
+      end
+      quiet = !rst_n || clear;
+
       if (rst_n && !clear) begin
         if (feature_req && snippet_req) begin
           both_requests++;
@@ -502,6 +516,7 @@ module tb_lifting_engine;
              both_requests, held_by_lifting);
     if (max_latency > 256) fail("done latency over 256 cycles");
     if (checks == 0) fail("no checks ran");
+    if (rest_checks == 0) fail("outputs were never checked after a reset");
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
