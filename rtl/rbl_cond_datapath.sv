@@ -58,7 +58,7 @@ module rbl_cond_datapath
   logic signed [StateWidth:0] output_wide;
   logic open_q;
 
-  // Operand read
+  // Read the operand
   always_comb begin
     operand = '0;
     if (operation_i.source < RegisterWidth'(NumWorking)) begin
@@ -174,7 +174,7 @@ module rbl_cond_datapath
     end
   end
 
-  // In-flight writes for the interlock
+  // Report in-flight writes to the interlock
   assign write_pending_o = {
     accumulate_q.valid && accumulate_q.last,
     shift_q.valid && shift_q.last,
@@ -184,7 +184,7 @@ module rbl_cond_datapath
   assign busy_o = multiply_q.valid || shift_q.valid || accumulate_q.valid;
 
 `ifndef SYNTHESIS
-  // Accumulations start and end in order
+  // Check that accumulations start and end in order
   assert property (@(posedge clk_i) disable iff (!rst_ni) accumulate_q.valid && accumulate_q.first |-> !open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) accumulate_q.valid && !accumulate_q.first |-> open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !$isunknown(operation_i));

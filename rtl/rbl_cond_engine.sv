@@ -30,7 +30,7 @@ module rbl_cond_engine
   localparam beat_sample_t BeatMax = {1'b0, {(BeatSampleWidth - 1) {1'b1}}};
   localparam beat_sample_t BeatMin = {1'b1, {(BeatSampleWidth - 1) {1'b0}}};
 
-  // Standard coefficients of the section settings
+  // Look up the standard coefficients of the section settings
   function automatic bank_t standard_bank(logic [NumSections-1:0] setting,
                                           logic [NumSections-1:0] bypass);
     bank_t bank;
@@ -82,7 +82,7 @@ module rbl_cond_engine
   logic [1:0] result_lead;
   sample_t result;
 
-  // The engine is built for exactly three leads
+  // Reject any lead count other than three
   if (Cfg.Leads != NumLeads) begin : g_leads_check
     $error("rbl_cond_engine supports exactly %0d leads", NumLeads);
   end
@@ -109,7 +109,7 @@ module rbl_cond_engine
     end
   end
 
-  // Shadow and active banks
+  // Edit the shadow bank and copy it on commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= ResetBank;
@@ -135,7 +135,7 @@ module rbl_cond_engine
 
   assign commit_pending_o = pending_q;
 
-  // Tick capture
+  // Capture the tick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_sample_q <= '0;
@@ -182,7 +182,7 @@ module rbl_cond_engine
       .result_o       (result)
   );
 
-  // Fixed output latency, so the strobe does not depend on the bypass bits
+  // Count a fixed output latency, so the strobe does not depend on the bypass bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_running_q <= 1'b0;
@@ -203,7 +203,7 @@ module rbl_cond_engine
 
   assign emit = timer_running_q && (timer_q == LatencyWidth'(OutputLatency - 1));
 
-  // Lead results and output register
+  // Collect the lead results and drive the output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_q <= '0;
@@ -231,7 +231,7 @@ module rbl_cond_engine
   logic [SpacingWidth-1:0] spacing_q;
   logic spacing_first_q;
 
-  // Cycles since the last tick, saturating
+  // Count cycles since the last tick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spacing_q <= '0;
@@ -247,21 +247,21 @@ module rbl_cond_engine
     end
   end
 
-  // Register writes never meet a pending commit
+  // Check that no register write meets a pending commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !select_write_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !coef_write_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !commit_i);
 
-  // Tick spacing and program length
+  // Check the tick spacing and the program length
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start |-> spacing_first_q || (spacing_q == SpacingWidth'(MinTickSpacing)));
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !sequencer_busy && !out_valid_o);
 
-  // The program always ends before the output strobe
+  // Check that the program ends before the output strobe
   assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> timer_running_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> !sequencer_busy);
 
-  // Commit and output strobes
+  // Check the commit and output strobes
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_o |-> !pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_o |=> !committed_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |=> !out_valid_o);

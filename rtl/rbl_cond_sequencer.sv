@@ -181,7 +181,7 @@ module rbl_cond_sequencer
   end
 
 `ifndef SYNTHESIS
-  // Interlock and sequencing invariants
+  // Check the interlock and sequencing invariants
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> !hazard);
   assert property (@(posedge clk_i) disable iff (!rst_ni) lead_q <= LastLead);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q == StateIdle));

@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Conditioning filter design.
-
-Designs the six standard second-order sections, maps them to the modified
-delta-operator form, quantizes the coefficients to a 12-bit mantissa and a
-right shift, and writes the constant table and the frequency response page.
-"""
+"""Design the conditioning filter sections."""
 
 import argparse
 import sys
@@ -215,12 +210,12 @@ def write_table(path):
             for mantissa, shift in table[(section, setting)]:
                 sign = "-" if mantissa < 0 else ""
                 entries.append(
-                    f"      '{{shift: 5'd{shift}, mantissa: {sign}12'sd{abs(mantissa)}}}"
+                    f"          '{{shift: 5'd{shift}, mantissa: {sign}12'sd{abs(mantissa)}}}"
                 )
             closing = "," if setting == 0 else ""
-            lines.append("    '{")
+            lines.append("      '{")
             lines.append(",\n".join(entries))
-            lines.append(f"    }}{closing}")
+            lines.append(f"      }}{closing}")
         lines.append("  };")
     lines += ["", "endpackage"]
     with open(path, "w") as handle:

@@ -6,6 +6,7 @@ import sys
 
 import numpy as np
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "scripts"))
 import design_cond  # noqa: E402
 
@@ -21,16 +22,57 @@ def coefficient(word):
     return mantissa * 2.0**-shift
 
 
+STATE_BITS = 52
+FRACTION_BITS = 24
+PLUS_ONE = (1024, 10)
+MINUS_ONE = (-1024, 10)
+
+
+def saturate(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def term(coef, operand):
+    """Rounded, saturated product of the conditioning page."""
+    mantissa, shift = coef
+    product = mantissa * operand
+    if shift:
+        product = (product + (1 << (shift - 1))) >> shift
+    return saturate(product, STATE_BITS)
+
+
+def accumulate(pairs):
+    total = term(*pairs[0])
+    for pair in pairs[1:]:
+        total = saturate(total + term(*pair), STATE_BITS)
+    return total
+
+
+def exact_tick(states, sections, bypass, sample):
+    """One lead through the microprogram in integer arithmetic."""
+    v = accumulate([(PLUS_ONE, sample << FRACTION_BITS)])
+    for section in range(3):
+        if (bypass >> section) & 1:
+            continue
+        a1, a2, d, c1, c2 = sections[section]
+        x1, x2 = states[section]
+        sigma = accumulate([(PLUS_ONE, v), (MINUS_ONE, x1), (MINUS_ONE, x2)])
+        v = accumulate([(c1, x1), (c2, x2), (d, sigma)])
+        states[section][0] = accumulate([(PLUS_ONE, x1), (a1, x2)])
+        states[section][1] = accumulate([(PLUS_ONE, x2), (a2, sigma)])
+    return saturate((v + (1 << (FRACTION_BITS - 1))) >> FRACTION_BITS, 24)
+
+
 def read_epochs(path):
     epochs = {}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
-            number, restart, bypass = (int(f) for f in fields[:3])
-            words = [int(f, 16) for f in fields[3:]]
+            number, restart, bypass, exact_only = (int(f) for f in fields[:4])
+            words = [int(f, 16) for f in fields[4:]]
             if len(words) != 15:
                 raise ValueError(f"bad epoch line: {line.strip()}")
-            epochs[number] = (restart, bypass, words)
+            epochs[number] = (restart, bypass, exact_only, words)
     return epochs
 
 
@@ -59,17 +101,21 @@ def main():
     print(f"checking {len(ticks)} ticks in {len(epochs)} coefficient epochs")
 
     states = np.zeros((3, 2, 3))
+    exact_states = [[[0, 0] for _ in range(3)] for _ in range(3)]
+    mismatches = 0
     current = None
     worst = {}
     worst_all = 0.0
     worst_tick = None
     for row in ticks:
         number = int(row[0])
-        restart, bypass, words = epochs[number]
+        restart, bypass, exact_only, words = epochs[number]
         if number != current:
             if restart:
                 states[:] = 0.0
+                exact_states = [[[0, 0] for _ in range(3)] for _ in range(3)]
             coef = [[coefficient(words[5 * s + k]) for k in range(5)] for s in range(3)]
+            pairs = [[design_cond.unpack_word(words[5 * s + k]) for k in range(5)] for s in range(3)]
             name = label(bypass, words)
             current = number
 
@@ -86,6 +132,19 @@ def main():
             states[section, 1] = x2 + a2 * sigma
         expected = np.clip(value, SAMPLE_MIN, SAMPLE_MAX)
 
+        # Integer model of the same program
+        for lead in range(3):
+            exact = exact_tick(exact_states[lead], pairs, bypass, int(row[2 + lead]))
+            if exact != row[5 + lead]:
+                if mismatches < 5:
+                    print(f"tick {row[1]} lead {lead}: got {row[5 + lead]}, bit-exact {exact}")
+                mismatches += 1
+
+        # Saturating coefficient sets are held to the integer model only
+        if exact_only:
+            count, _ = worst.get("saturating gains", (0, 0.0))
+            worst["saturating gains"] = (count + 1, float("nan"))
+            continue
         error = np.abs(row[5:8] - expected).max()
         count, previous = worst.get(name, (0, 0.0))
         worst[name] = (count + 1, max(previous, error))
@@ -95,10 +154,17 @@ def main():
 
     for name in sorted(worst):
         count, error = worst[name]
-        print(f"  {name:24s} {count:6d} ticks  worst error {error:.3f} LSB")
+        if np.isnan(error):
+            print(f"  {name:24s} {count:6d} ticks  integer model only")
+        else:
+            print(f"  {name:24s} {count:6d} ticks  worst error {error:.3f} LSB")
     print(f"worst error {worst_all:.3f} LSB over all settings (limit {LIMIT_LSB} LSB)")
     print(f"analysis bound {ANALYSIS_LSB} LSB: {'met' if worst_all <= ANALYSIS_LSB else 'exceeded'}")
     print(f"output latency {ticks[:, 8].min()} to {ticks[:, 8].max()} cycles after in_valid_i")
+    print(f"bit-exact integer model: {mismatches} mismatching samples")
+    if mismatches:
+        print("TEST FAILED")
+        return 1
     if worst_all > LIMIT_LSB or worst_all > ANALYSIS_LSB:
         index, got, expected = worst_tick
         print(f"tick {index}: got {got}, expected {[round(e, 3) for e in expected]}")

@@ -32,6 +32,7 @@ module tb_cond_engine;
     InputRandom,
     InputEcg,
     InputStep,
+    InputSquare,
     InputZero
   } input_e;
 
@@ -111,6 +112,7 @@ module tb_cond_engine;
   int epoch;
   logic restart;
   logic new_epoch;
+  logic exact_only;
   pending_tick_t queue[$];
   cond_sample_t last_out;
   logic out_may_change;
@@ -155,7 +157,7 @@ module tb_cond_engine;
 
   task automatic write_epoch();
     epoch++;
-    $fwrite(epochs_file, "%0d %0d %0d", epoch, restart, active_bypass);
+    $fwrite(epochs_file, "%0d %0d %0d %0d", epoch, restart, active_bypass, exact_only);
     for (int section = 0; section < 3; section++) begin
       for (int k = 0; k < 5; k++) $fwrite(epochs_file, " %06x", active_words[8*section+k]);
     end
@@ -332,7 +334,8 @@ module tb_cond_engine;
         sample = $rtoi(value) + $signed($urandom_range(0, 60_000)) - 30_000;
       end
       InputStep: sample = (n >= step_tick) ? step_size : 0;
-      default:   sample = 0;
+      InputSquare: sample = ((n / 400) % 2 == 0) ? SampleMax : SampleMin;
+      default: sample = 0;
     endcase
     if (sample > SampleMax) sample = SampleMax;
     if (sample < SampleMin) sample = SampleMin;
@@ -353,6 +356,9 @@ module tb_cond_engine;
         in_sample.sample[lead] = next_input(lead, ticks_started);
       end
       in_sample.saturated = 3'($urandom_range(0, 7));
+      if (ticks_started % 2000 == 1999) begin
+        $display("%0d ticks, %0d checked, %0d errors", ticks_started + 1, ticks_checked, errors);
+      end
       @(negedge clk);
       in_valid = 1'b0;
       next_tick_cycle += MinSpacing + ((gap_extra > 0) ? $urandom_range(0, gap_extra) : 0);
@@ -558,7 +564,7 @@ module tb_cond_engine;
           write_select(7'h02);
           wait_until(next_tick_cycle - 4);
           rst_n = 1'b0;
-          wait_cycles(3);
+          wait_cycles(4);
           rst_n = 1'b1;
         end
       end
@@ -580,8 +586,39 @@ module tb_cond_engine;
     join
   endtask
 
+  task automatic test_saturation();
+    gap_extra = 20;
+    $display("full-scale square wave through the reset settings");
+    input_kind = InputSquare;
+    fork
+      run_ticks(2000);
+      begin
+        wait_cycles(1000 * MinSpacing);
+        beat_shift = 4'd0;
+      end
+    join
+    $display("gains of 2047 in the high-pass and low-pass outputs");
+    input_kind = InputRandom;
+    exact_only = 1'b1;
+    write_coef(2, 32'h0000_07FF);
+    write_coef(18, 32'h0000_07FF);
+    write_coef(19, 32'h0000_0801);
+    request_commit();
+    run_ticks(1000);
+    $display("back to the reset settings from zero states");
+    exact_only = 1'b0;
+    write_select(7'h01);
+    request_commit();
+    wait_cycles(MinSpacing);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    run_ticks(1000);
+  endtask
+
   initial begin
     errors = 0;
+    exact_only = 1'b0;
     cycle = 0;
     ticks_started = 0;
     ticks_checked = 0;
@@ -623,6 +660,7 @@ module tb_cond_engine;
       "clear": test_clear();
       "reset": test_reset();
       "spacing": test_spacing();
+      "saturation": test_saturation();
       default: begin
         $display("%%Error: unknown test %s", test_name);
         errors++;
