@@ -14,7 +14,7 @@ Each bank contains:
 
 - two lane RAMs of ``Cfg.LaneNodes`` (2,112) node words, each a 2,048-word ``rbl_ram_sp`` (one fakeram7_2048x39 macro) for indices 0 to 2,047 and a 64-word ``rbl_ram_sp`` in flops for indices 2,048 to 2,111
 - a descriptor table of 64 entries and a tree table of 64 entries, in flops
-- its version, tree count, and the P of each lane (for the budget check of later loads)
+- its version, feature count, tree count, and the P of each lane (for the budget check of later loads)
 
 A bank is *active* when beats are allocated to it, *pending* when it holds an
 accepted model that has not been swapped in, and *valid* when it holds an
@@ -113,6 +113,10 @@ Ports
      - in, in, out
      - 1, 6, ``descriptor_t``
      - descriptor read
+   * - ``feature_count_o``
+     - out
+     - 2 x 7
+     - per bank, feature count F
    * - ``bank_valid_o``, ``bank_version_o``, ``tree_count_o``
      - out
      - 2, 2 x 16, 2 x 7
@@ -316,4 +320,5 @@ The module carries concurrent assertions that:
 - no burst crosses a 4 KB boundary, is longer than 16 beats or exceeds the outstanding limit
 - an R beat arrives only while a burst is outstanding, and ``rlast`` matches the burst length
 - a loader write and a node read never meet on one RAM, and no node read targets an invalid bank
-- a swap only happens on an allocation with a pending bank and an idle loader
+- the active bank changes only with the swap pulse, and leaves a valid model and no pending bank
+- a pending bank is the valid inactive bank and no load runs while it is pending

@@ -228,6 +228,13 @@ are posted in the same tick, the older first. The loader only accepts a model
 with max(P) + F + 32 of at most 256, so every verdict is valid within 256
 cycles of the beat's last post.
 
+The unit test ``tree_latency`` builds that case at the budget edge: an older
+beat under a model with P of 28 per lane, and a newer beat, after a swap,
+under a model with F of 196 per lane whose every root tests the newer beat's
+last posted feature. The verdict of the newer beat came 225 cycles after its
+last post, against the limit of 256. The testbench prints the largest figure
+of every test and fails any verdict later than 256 cycles.
+
 Clear
 -----
 
@@ -240,8 +247,55 @@ Assertions
 
 The engine carries concurrent assertions that:
 
-- no tree is blocked on a feature that its slot has already posted
+- no tree is blocked on a feature that its slot has already posted (checked in every cycle with a post or a node evaluation, the only cycles in which a tree can block or a feature can arrive)
+- every tree is in exactly one state, and a slot that is not allocated has no tree that is ready, in flight or blocked
 - an allocation names a slot that is free in the engine, and a model-valid allocation names a valid bank
 - a feature is posted at most once per beat
-- a node read stays inside its tree (between the root and the root plus the node count)
-- verdicts leave in allocation order and the verdict slot was allocated
+- a node read stays inside its tree (between the root and the root plus the node count) and names a valid bank
+- an evaluated tree was in flight, and the two lanes never issue the same tree
+- the age queue holds exactly the allocated slots, and only an allocated slot retires
+
+Tests
+-----
+
+One testbench (``dv/unit/tree_engine``) drives both the tree engine and the
+model store. It contains a behavioural AXI memory with random AR and R stalls
+and injected error responses, an image builder with its own CRC-32, and a
+reference evaluator written from the model image page. It plays the beat
+tracker: it allocates beats, posts the older beats' post-RR first and then
+the new beat's catch-up features, posts the remaining features in bursts at
+varying offsets, and keeps ``bank_busy_i`` until each beat's verdict and
+posts are done. Every verdict is compared with the evaluator, in allocation
+order, and every load result with the reason the builder expects. The tests
+run from random initial state with assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``tree_no_model``
+     - beats before the first model, then a load and beats under it
+   * - ``tree_basic``
+     - one model of 24 trees, 40 beats
+   * - ``tree_random``, ``tree_random_seed2``, ``tree_random_seed3``
+     - nine random models each (1 to 64 trees, 1 to 64 features, some with post-RR), every third image with an error response, 270 beats, three slots busy, AXI stalls
+   * - ``tree_budget_edge``
+     - models at exactly max(P) + F + 32 = 256 (accepted) and one read over (rejected), with and without the active model's P
+   * - ``tree_latency``
+     - the worst case of the latency section, across a swap
+   * - ``tree_malformed``
+     - 24 faulty images, each with its reason code, no swap and the old model still in use
+   * - ``tree_large``
+     - 33 trees of 121 nodes and 31 single-leaf trees (4,024 nodes, lane 0 past 2,048 nodes)
+   * - ``tree_reload``
+     - a second load before any fiducial, fiducials during it, and a CRC failure on it
+   * - ``tree_swap``
+     - swaps with beats in flight, and a load that waits for the old bank's beats
+   * - ``tree_drain_clear``
+     - drain in mid-load, clear in mid-load without a drain, clear with a pending bank
+   * - ``tree_reset``
+     - ``rst_ni`` in mid-load and with beats in flight, then a load and an allocation in the first cycle after it
+
+All 13 tests pass. The largest time from a beat's last post to its verdict
+over all of them is 225 cycles (``tree_latency``).

@@ -208,7 +208,8 @@ module rbl_loader
       .count_o    (outstanding)
   );
 
-  // Drive the read address; a clear keeps it so the burst still completes
+  // Drive the read address
+  // A clear does not reset this side, so a burst already requested still completes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;

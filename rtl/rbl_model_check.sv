@@ -34,7 +34,7 @@ module rbl_model_check
 
   typedef logic [DepthWidth-1:0] depth_t;
 
-  // Path below an open node: its children's depth and the shallowest post-RR test above them
+  // Open node with its right child, its children's depth and the shallowest post-RR test above them
   typedef struct packed {
     logic [SpanWidth-1:0] right;
     depth_t depth;

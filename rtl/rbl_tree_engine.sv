@@ -62,7 +62,8 @@ module rbl_tree_engine
   feature_t value_q[Slots][Features];
   acc_t acc_q[Slots][NumClasses];
 
-  // Tree state as one vector per slot and state, a tree in none of them is done
+  // Tree states, one vector per slot and state
+  // A tree that is in none of the three vectors is done.
   trees_t ready_q[Slots];
   trees_t ready_d[Slots];
   trees_t busy_q[Slots];

@@ -48,7 +48,7 @@ module rbl_tree_verdict
     end
   end
 
-  // Stage one: argmax
+  // Register the argmax
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       argmax_valid_q <= 1'b0;
@@ -93,7 +93,7 @@ module rbl_tree_verdict
       ScoreMax
   ))) ? ScoreMax : score_t'(margin_wide);
 
-  // Stage two: margin and verdict register
+  // Register the margin and the verdict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verdict_valid_q <= 1'b0;

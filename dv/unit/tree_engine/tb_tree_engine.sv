@@ -68,6 +68,7 @@ module tb_tree_engine;
   logic [1:0] bank_valid;
   logic [1:0][VersionWidth-1:0] bank_version;
   logic [1:0][TreeIndexWidth:0] tree_count;
+  logic [1:0][FeatureIndexWidth:0] feature_count;
   tree_header_t [1:0][Cfg.MaxTrees-1:0] tree_table;
   logic [1:0] node_req;
   logic [1:0] node_bank;
@@ -131,6 +132,7 @@ module tb_tree_engine;
       .desc_bank_i        (desc_bank),
       .desc_index_i       (desc_index),
       .desc_o             (desc),
+      .feature_count_o    (feature_count),
       .bank_valid_o       (bank_valid),
       .bank_version_o     (bank_version),
       .tree_count_o       (tree_count),
@@ -263,8 +265,9 @@ module tb_tree_engine;
              ));
       end
     end
-    latency = (beat.posts_left == 0) ? cycle - beat.last_post : 0;
-    if (beat.posts_left == 0 && latency > max_latency) begin
+    // Measure from the last post before the verdict, which covers every feature the beat read
+    latency = cycle - beat.last_post;
+    if (latency > max_latency) begin
       max_latency = latency;
     end
     if (latency > Budget) begin
@@ -342,12 +345,11 @@ module tb_tree_engine;
     ref_bank_model = '{-1, -1};
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
   endtask
 
   // Place an image in memory and start a load; returns at once
   task automatic start_load(int model_index, int reason_expected, int error_word = -1,
-                            bit near_page = 0);
+                            bit near_page = 0, bit at_once = 0);
     word_t image[$];
     bit [31:0] base;
     models[model_index].build(image);
@@ -358,7 +360,9 @@ module tb_tree_engine;
     if (error_word >= 0) begin
       u_memory.error_word[(base>>2)+error_word] = 1;
     end
-    @(negedge clk);
+    if (!at_once) begin
+      @(negedge clk);
+    end
     while (alloc_valid) begin
       @(negedge clk);
     end
@@ -482,12 +486,8 @@ module tb_tree_engine;
       $display("slot %0d: tb in_use %0d verdict %0d posts_left %0d, engine active %0d", s,
                beats[s].in_use, beats[s].verdict_seen, beats[s].posts_left,
                u_tree_engine.active_q[s]);
-      for (int t = 0; t < Cfg.MaxTrees; t++) begin
-        if (u_tree_engine.state_q[s][t] != 0) begin
-          $display("  tree %0d state %0d node %0d wait %0d", t, u_tree_engine.state_q[s][t],
-                   u_tree_engine.node_q[s][t], u_tree_engine.wait_q[s][t]);
-        end
-      end
+      $display("  ready %h busy %h blocked %h", u_tree_engine.ready_q[s], u_tree_engine.busy_q[s],
+               u_tree_engine.blocked_q[s]);
     end
   endtask
 
@@ -556,8 +556,12 @@ module tb_tree_engine;
   `include "tb_tree_tests.svh"
   initial begin
     string test;
+    int seed;
     if (!$value$plusargs("test=%s", test)) begin
       test = "basic";
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      process::self().srandom(seed);
     end
     $display("test %s", test);
     reset_all();

@@ -42,6 +42,10 @@ function automatic int random_model(string name, int version, int trees, int fea
   for (int t = 0; t < trees; t++) begin
     word_t nodes[$];
     grow_tree($urandom_range(max_depth), 25, 127, features, -1, nodes);
+    // Keep within the lane capacity
+    if (model.lane_nodes(lighter_lane(model)) + nodes.size() > LaneNodes) begin
+      break;
+    end
     model.add_tree(lighter_lane(model), $urandom_range(4), nodes);
   end
   return add_model(model);
@@ -107,7 +111,7 @@ task automatic check_tables(int model_index);
                      model.descriptor[f]));
     end
   end
-  if (int'(tree_count[bank]) != model.trees || int'(bank_version[bank]) != model.version
+  if (int'(tree_count[bank]) != model.trees || int'(feature_count[bank]) != model.features || int'(bank_version[bank]) != model.version
       || !bank_valid[bank] || int'(pending_version) != model.version) begin
     fail("bank status after accept");
   end
@@ -121,6 +125,13 @@ task automatic run_beats(int count, int tick, int catch_up_percent);
     repeat (tick) @(negedge clk);
   end
 endtask
+
+// Check the reason of the last load against a fixed value
+function automatic void expect_last(int reason_code);
+  if (last_result != reason_code) begin
+    fail($sformatf("last load ended with %0d, the budget rule gives %0d", last_result, reason_code));
+  end
+endfunction
 
 task automatic do_clear();
   @(negedge clk);
@@ -168,7 +179,7 @@ task automatic test_random();
   u_memory.ar_stall = 30;
   u_memory.r_stall = 30;
   post_gap = 20;
-  rounds = 6;
+  rounds = 9;
   for (int r = 0; r < rounds; r++) begin
     int model_index;
     int trees;
@@ -178,7 +189,14 @@ task automatic test_random();
     model_index = random_model($sformatf("random%0d", r), 100 + r, trees, features, 6,
                                ($urandom_range(1) == 1) ? $urandom_range(features - 1) : -1);
     $display("round %0d: %0d trees, %0d features", r, trees, features);
-    load_and_check(model_index);
+    // Inject an error response into every third image
+    if (r % 3 == 2) begin
+      word_t image[$];
+      models[model_index].build(image);
+      load_and_check(model_index, $urandom_range(image.size() - 1));
+    end else begin
+      load_and_check(model_index);
+    end
     run_beats(30, $urandom_range(30, 300), $urandom_range(30, 100));
   end
   finish_beats();
@@ -197,19 +215,26 @@ task automatic test_budget_edge();
   over_plain = spine_model("over beside post-RR", 4, 28, 0, 1, 1);
   full_plain = spine_model("full without post-RR", 5, 32, 0, 1, 0);
   load_and_check(over_post);
+  expect_last(11);
   load_and_check(edge_post);
+  expect_last(0);
   run_beats(6, 300, 100);
   finish_beats();
   load_and_check(over_plain);
+  expect_last(11);
   load_and_check(full_plain);
+  expect_last(11);
   load_and_check(edge_plain);
+  expect_last(0);
   run_beats(6, 300, 100);
   finish_beats();
   // With no post-RR active, a model of 224 reads per lane fits
   load_and_check(full_plain);
+  expect_last(0);
   run_beats(4, 300, 100);
   finish_beats();
   load_and_check(edge_post);
+  expect_last(0);
   run_beats(4, 300, 100);
   finish_beats();
 endtask
@@ -530,6 +555,36 @@ task automatic test_drain_clear();
   finish_beats();
 endtask
 
+// Hard reset in mid-load and mid-walk, then a load and a beat right after it
+task automatic test_reset();
+  int first;
+  int second;
+  first = random_model("first", 501, 30, 12, 6, 4);
+  second = random_model("second", 502, 20, 12, 6, -1);
+  for (int round = 0; round < 3; round++) begin
+    u_memory.r_stall = 50;
+    start_load(first, 0);
+    repeat (40 + 30 * round) @(negedge clk);
+    $display("%0d reset in mid-load", cycle);
+    reset_all();
+    u_memory.r_stall = 0;
+    if (loading || pending || model_valid || bank_valid != '0) begin
+      fail("state survived the reset");
+    end
+    // Start a load in the first cycle after reset
+    start_load(second, 0, -1, 0, 1);
+    wait_result();
+    run_beats(3, 50, 50);
+    allocate(30, 5);
+    repeat (3 + round) @(negedge clk);
+    $display("%0d reset with beats in flight", cycle);
+    reset_all();
+    // Allocate in the first cycle after reset, before any model
+    allocate();
+    finish_beats();
+  end
+endtask
+
 task automatic run_test(string test);
   case (test)
     "no_model": test_no_model();
@@ -542,6 +597,7 @@ task automatic run_test(string test);
     "reload": test_reload();
     "swap": test_swap();
     "drain_clear": test_drain_clear();
+    "reset": test_reset();
     default: fail($sformatf("unknown test %s", test));
   endcase
 endtask
