@@ -304,8 +304,8 @@ A noise peak with ``v >= THR >> 1`` is also a search-back candidate.
 Real-time detection
 -------------------
 
-The detector holds an armed bit, clear after reset. Any tick after learning
-with ``s[n] < THR`` sets it for the following ticks, including ticks inside
+The detector holds an armed bit, clear after reset. Any tick that is not a
+learning tick and has ``s[n] < THR`` sets it for the following ticks, including ticks inside
 the refractory period. A tick that reports a fiducial clears it, whatever
 ``s[n]`` is on that tick. A wide complex whose energy already exceeds the
 threshold when the refractory period ends can therefore still open a
@@ -386,6 +386,15 @@ The pin is timed from the fiducial, so its latency from the R apex at the
 electrodes is D plus the delay of the decimator and conditioning filters. You
 can use ``RSYNC_DELAY`` to make that latency equal for the 40 Hz and 150 Hz
 low-pass settings.
+
+For one complex shape the latency is fixed to within a tick, because the
+fiducial is on the apex of the conditioned complex. Across shapes it is not,
+because the conditioning low-pass is not linear phase and delays a narrow
+complex more than a wide one. On the unit records with the 40 Hz low-pass,
+the fiducial falls 6 ticks after the R wave at the filter input for narrow
+complexes and 3 to 5 ticks after it for wide ones, so R-sync on wide beats
+comes up to 3 ticks earlier. The detector cannot remove this spread, since
+it sees only the filtered samples.
 
 Search-back and pause
 ---------------------

@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Synthetic three-lead ECG records for the QRS detector testbench.
-
-The record is written as one line per tick (index, three 24-bit conditioned
-samples, usable mask, blank bit) together with its R annotations.
-"""
+"""Synthetic three-lead ECG records for the QRS detector testbench."""
 
 import argparse
 import os
@@ -259,11 +255,9 @@ def main():
         for number in number_list(spec.get("pauses", "")):
             r_tick = int(round(beats[number][0] * RATE))
             ann.write(f"pause {r_tick + first_index} 0 N R\n")
-    with open(os.path.join(args.out, "stim.txt"), "w") as stim:
-        for tick in range(ticks):
-            mask = int(usable[0, tick] | usable[1, tick] << 1 | usable[2, tick] << 2)
-            stim.write(f"{tick + first_index} {samples[0, tick]} {samples[1, tick]} "
-                       f"{samples[2, tick]} {mask} {blank[tick]}\n")
+    mask = usable[0] | usable[1] << 1 | usable[2] << 2
+    table = np.column_stack([np.arange(ticks) + first_index, samples.T, mask, blank])
+    np.savetxt(os.path.join(args.out, "stim.txt"), table, fmt="%d")
     print(f"make_ecg: {len([k for k in kinds if k])} beats, {ticks} ticks written to {args.out}")
     return 0
 

@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Tick-level model of the QRS detector, written from its unit page.
-
-It reads a record (stim.txt) and the testbench settings (settings.txt) from a
-test folder, writes what the detector must report, and compares that with the
-testbench dump of the RTL when asked.
-"""
+"""Tick-level model of the QRS detector."""
 
 import argparse
 import os
