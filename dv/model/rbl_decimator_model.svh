@@ -1,0 +1,204 @@
+// Decimator reference model
+
+class rbl_decimator_model;
+
+  localparam int unsigned Stage1Taps = 31;
+  localparam int unsigned Stage2Taps = 63;
+  localparam longint CicModulus = 64'd1 << CicWidth;
+  localparam longint SampleMax = (64'd1 << (SampleWidth - 1)) - 1;
+  localparam longint SampleMin = -(64'd1 << (SampleWidth - 1));
+
+  static longint stage1_coef[Stage1Taps];
+  static longint stage2_coef[Stage2Taps];
+  static bit table_loaded;
+
+  // Filter state per lead
+  longint integrator[NumLeads][4];
+  longint comb_delay[NumLeads][4];
+  longint cic_history[NumLeads][Stage1Taps];
+  longint stage1_history[NumLeads][Stage2Taps];
+  longint bit_count;
+  longint cic_count;
+  longint stage1_count;
+
+  // Last outputs
+  longint cic_value[NumLeads];
+  sample_t sample[NumLeads];
+  logic [NumLeads-1:0] saturated;
+
+  function new();
+    if (!table_loaded) load_table();
+    clear();
+  endfunction
+
+  // Read the generated coefficient table and check its documented sums
+  static function void load_table(string path = "rtl/rbl_fir_table.sv");
+    int file;
+    string line;
+    int stage = 0;
+    int tap;
+    longint value;
+    longint sum1 = 0;
+    longint sum2 = 0;
+    int found1 = 0;
+    int found2 = 0;
+
+    void'($value$plusargs("fir_table=%s", path));
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $error("decimator model: cannot open %s", path);
+      return;
+    end
+
+    while ($fgets(line, file) > 0) begin
+      if (has_text(line, "end else")) stage = 1;
+      if (!parse_entry(line, tap, value)) continue;
+      if (stage == 0 && tap < Stage1Taps) begin
+        stage1_coef[tap] = value;
+        found1++;
+      end else if (stage == 1 && tap < Stage2Taps) begin
+        stage2_coef[tap] = value;
+        found2++;
+      end
+    end
+    $fclose(file);
+
+    foreach (stage1_coef[k]) sum1 += stage1_coef[k];
+    foreach (stage2_coef[k]) sum2 += stage2_coef[k];
+    if (found1 != Stage1Taps || found2 != Stage2Taps)
+      $error("decimator model: %0d and %0d taps read from %s", found1, found2, path);
+    if (sum1 != (64'd1 << 18) || sum2 != 9 * (64'd1 << 16))
+      $error("decimator model: coefficient sums %0d and %0d differ from the documented ones", sum1, sum2);
+    foreach (stage1_coef[k])
+      if (stage1_coef[k] != stage1_coef[Stage1Taps-1-k]) $error("decimator model: stage 1 not symmetric at %0d", k);
+    foreach (stage2_coef[k])
+      if (stage2_coef[k] != stage2_coef[Stage2Taps-1-k]) $error("decimator model: stage 2 not symmetric at %0d", k);
+    table_loaded = 1'b1;
+  endfunction
+
+  static function bit has_text(string line, string text);
+    for (int i = 0; i + text.len() <= line.len(); i++)
+      if (line.substr(i, i + text.len() - 1) == text) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Parse "6'dK: coef_o = [-]18'sdV;"
+  static function bit parse_entry(string line, output int tap, output longint value);
+    int position = 0;
+    bit negative = 1'b0;
+
+    tap = 0;
+    value = 0;
+    while (position < line.len() && (line[position] == " " || line[position] == "\t")) position++;
+    if (position + 3 > line.len() || line.substr(position, position + 2) != "6'd") return 1'b0;
+    position += 3;
+    while (position < line.len() && line[position] >= "0" && line[position] <= "9") begin
+      tap = tap * 10 + (line[position] - "0");
+      position++;
+    end
+
+    while (position + 3 <= line.len() && line.substr(position, position + 2) != "'sd") begin
+      if (line[position] == "-") negative = 1'b1;
+      position++;
+    end
+    if (position + 3 > line.len()) return 1'b0;
+    position += 3;
+    while (position < line.len() && line[position] >= "0" && line[position] <= "9") begin
+      value = value * 10 + (line[position] - "0");
+      position++;
+    end
+    if (negative) value = -value;
+    return 1'b1;
+  endfunction
+
+  // Return to the state of a new run
+  function void clear();
+    foreach (integrator[lead, stage]) begin
+      integrator[lead][stage] = 0;
+      comb_delay[lead][stage] = 0;
+    end
+    foreach (cic_history[lead, k]) cic_history[lead][k] = 0;
+    foreach (stage1_history[lead, k]) stage1_history[lead][k] = 0;
+    bit_count = 0;
+    cic_count = 0;
+    stage1_count = 0;
+  endfunction
+
+  // Clear the outputs as rst_ni and clear_i do
+  function void reset();
+    clear();
+    foreach (cic_value[lead]) begin
+      cic_value[lead] = 0;
+      sample[lead] = '0;
+    end
+    saturated = '0;
+  endfunction
+
+  static function longint wrap_cic(longint value);
+    longint wrapped = value & (CicModulus - 1);
+    if (wrapped >= CicModulus / 2) wrapped -= CicModulus;
+    return wrapped;
+  endfunction
+
+  // Accept one bit of a run, returns 1 when a tick sample is ready
+  function bit push(logic [NumLeads-1:0] bits, output bit cic_ready);
+    longint value;
+    longint delayed;
+    bit tick_ready = 1'b0;
+
+    cic_ready = 1'b0;
+    foreach (integrator[lead]) begin
+      integrator[lead][0] = wrap_cic(integrator[lead][0] + (bits[lead] ? 1 : -1));
+      for (int stage = 1; stage < 4; stage++)
+        integrator[lead][stage] = wrap_cic(integrator[lead][stage] + integrator[lead][stage-1]);
+    end
+    bit_count++;
+    if (bit_count % 32 != 0) return 1'b0;
+
+    // Comb at 16 kHz
+    foreach (integrator[lead]) begin
+      value = integrator[lead][3];
+      for (int stage = 0; stage < 4; stage++) begin
+        delayed = comb_delay[lead][stage];
+        comb_delay[lead][stage] = value;
+        value = wrap_cic(value - delayed);
+      end
+      cic_value[lead] = value;
+      for (int k = Stage1Taps - 1; k > 0; k--) cic_history[lead][k] = cic_history[lead][k-1];
+      cic_history[lead][0] = value;
+    end
+    cic_ready = 1'b1;
+    cic_count++;
+    if (cic_count % 4 != 0) return 1'b0;
+
+    // First FIR stage at 4 kHz
+    foreach (cic_history[lead]) begin
+      value = 0;
+      for (int k = 0; k < Stage1Taps; k++) value += stage1_coef[k] * cic_history[lead][k];
+      value = (value + 32768) >>> 16;
+      for (int k = Stage2Taps - 1; k > 0; k--) stage1_history[lead][k] = stage1_history[lead][k-1];
+      stage1_history[lead][0] = value;
+    end
+    stage1_count++;
+    if (stage1_count % 4 != 0) return 1'b0;
+
+    // Second FIR stage at 1 kHz, clamped to 24 bits
+    foreach (stage1_history[lead]) begin
+      value = 0;
+      for (int k = 0; k < Stage2Taps; k++) value += stage2_coef[k] * stage1_history[lead][k];
+      value = (value + 131072) >>> 18;
+      saturated[lead] = 1'b0;
+      if (value > SampleMax) begin
+        value = SampleMax;
+        saturated[lead] = 1'b1;
+      end else if (value < SampleMin) begin
+        value = SampleMin;
+        saturated[lead] = 1'b1;
+      end
+      sample[lead] = sample_t'(value);
+    end
+    tick_ready = 1'b1;
+    return tick_ready;
+  endfunction
+
+endclass

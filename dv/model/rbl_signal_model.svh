@@ -1,0 +1,308 @@
+// Signal path reference model
+
+class rbl_signal_model;
+
+  typedef rbl_qrs_model::watermark_t watermark_t;
+
+  typedef struct {
+    int unsigned wait_bits;
+    dec_sample_t sample;
+    cond_sample_t conditioned;
+    bit conditioned_done;
+  } pending_t;
+
+  // Bits from the last bit of a tick to its decimator strobe
+  localparam int unsigned StrobeBits = 288 / ModClockDivide;
+
+  rbl_decimator_model decimator;
+  rbl_cond_model cond;
+  rbl_quality_model quality;
+  rbl_qrs_model qrs;
+
+  // Bits from the decimator strobe to the signal quality strobe
+  int unsigned quality_lag_bits;
+
+  // Take the signal quality strobe from quality_strobe() instead of the fixed lag
+  bit quality_on_strobe;
+  cond_sample_t awaiting[$];
+
+  // Modulator-input time of tick 0 and the path delay, for beat matching
+  real tick_zero_s;
+  real path_delay_ticks;
+
+  // Beat matching totals over every call
+  int unsigned total_detected;
+  int unsigned total_missed;
+  int unsigned total_false;
+
+  bit run;
+  tick_t timebase;
+  pending_t pending[$];
+  bit blank_next;
+
+  // Expected outputs, popped by the scoreboard
+  dec_sample_t dec_queue[$];
+  cond_sample_t cond_queue[$];
+  tick_bus_t tick_queue[$];
+  logic [NumLeads-1:0] usable_queue[$];
+  fiducial_t fiducial_queue[$];
+  tick_t decision_queue[$];
+  watermark_t watermark_queue[$];
+  tick_t rsync_queue[$];
+  bit rsync_level_queue[$];
+
+  function new();
+    decimator = new();
+    cond = new();
+    quality = new();
+    qrs = new();
+    quality_lag_bits = cond.latency_bits();
+    path_delay_ticks = 3999.0 / 512.0 + cond.group_delay_ticks();
+    run = 1'b0;
+    timebase = '0;
+  endfunction
+
+  // Model rst_ni, or the soft reset clear pulse when soft_reset is set
+  function void reset(bit soft_reset = 1'b0);
+    decimator.reset();
+    cond.reset();
+    quality.reset();
+    qrs.reset();
+    pending.delete();
+    awaiting.delete();
+    blank_next = 1'b0;
+    if (!soft_reset) begin
+      run = 1'b0;
+      timebase = '0;
+      cond.reset_registers();
+      quality = new();
+      qrs = new();
+    end
+    collect();
+  endfunction
+
+  // Register setters
+  function void set_run(bit value);
+    pending_t kept[$];
+
+    // Drop passes that have not reached the decimator strobe
+    if (!value) begin
+      decimator.clear();
+      foreach (pending[i])
+        if (pending[i].conditioned_done) kept.push_back(pending[i]);
+      pending = kept;
+    end
+    run = value;
+  endfunction
+
+  function void set_cond_select(logic [6:0] value);
+    cond.write_select(value);
+  endfunction
+
+  function void write_coefficient(logic [7:0] index, logic [31:0] data);
+    cond.write_coefficient(index, data);
+  endfunction
+
+  function void commit();
+    cond.request_commit();
+  endfunction
+
+  function void set_beat_shift(logic [3:0] value);
+    cond.beat_shift = value;
+  endfunction
+
+  function void set_lead_off_debounce(logic [7:0] value);
+    quality.debounce = value;
+  endfunction
+
+  function void set_run_limit(logic [15:0] value);
+    quality.run_limit = value;
+  endfunction
+
+  function void set_flat_threshold(logic [23:0] value);
+    quality.flat_threshold = value;
+  endfunction
+
+  function void set_noise_threshold(logic [31:0] value);
+    quality.noise_threshold = value;
+  endfunction
+
+  function void set_rsync_delay(logic [5:0] value);
+    qrs.rsync_delay = value;
+  endfunction
+
+  function void set_rsync_width(logic [7:0] value);
+    qrs.rsync_width = value;
+  endfunction
+
+  function void set_refractory(logic [11:0] value);
+    qrs.refractory = value;
+  endfunction
+
+  function void set_pause(logic [11:0] value);
+    qrs.pause = value;
+  endfunction
+
+  function void set_lead_enable(logic [NumLeads-1:0] value);
+    qrs.lead_enable = value;
+  endfunction
+
+  // Blank the next tick at the detector
+  function void set_blank(bit value);
+    blank_next = value;
+  endfunction
+
+  // Take one captured modulator bit per lead. Call set_run, the register
+  // setters and reset(1) of the same clock cycle first, because the units
+  // sample them in the capture cycle.
+  function void push_bits(logic [NumLeads-1:0] bits, logic [NumLeads-1:0] lead_off);
+    pending_t entry;
+    bit cic_ready;
+
+    quality.push_bit(bits);
+
+    // Advance ticks in flight
+    foreach (pending[i]) begin
+      if (pending[i].wait_bits != 0) pending[i].wait_bits--;
+      if (pending[i].wait_bits == 0 && !pending[i].conditioned_done) begin
+        condition(pending[i]);
+        pending[i].wait_bits = quality_on_strobe ? 0 : quality_lag_bits;
+      end
+    end
+    while (pending.size() != 0 && pending[0].conditioned_done && pending[0].wait_bits == 0) begin
+      if (quality_on_strobe) awaiting.push_back(pending[0].conditioned);
+      else finish(pending[0].conditioned, lead_off);
+      void'(pending.pop_front());
+    end
+
+    if (!run) return;
+
+    // Decimate
+    if (decimator.push(bits, cic_ready)) begin
+      entry.sample.sample = {decimator.sample[2], decimator.sample[1], decimator.sample[0]};
+      entry.sample.saturated = decimator.saturated;
+      entry.wait_bits = StrobeBits;
+      entry.conditioned_done = 1'b0;
+      entry.conditioned = '0;
+      pending.push_back(entry);
+    end
+  endfunction
+
+  // Mark the signal quality strobe of the oldest conditioned tick, after the bits of that cycle
+  function void quality_strobe(logic [NumLeads-1:0] lead_off);
+    if (awaiting.size() == 0) begin
+      $error("signal model: quality strobe with no conditioned tick waiting");
+      return;
+    end
+    finish(awaiting.pop_front(), lead_off);
+  endfunction
+
+  // Run the conditioning program at the decimator strobe
+  function void condition(ref pending_t entry);
+    dec_queue.push_back(entry.sample);
+    entry.conditioned = cond.process(entry.sample, timebase);
+    entry.conditioned_done = 1'b1;
+    timebase++;
+    cond_queue.push_back(entry.conditioned);
+  endfunction
+
+  // Add quality flags and run the detector
+  function void finish(cond_sample_t conditioned, logic [NumLeads-1:0] lead_off);
+    tick_bus_t bus;
+    logic [NumLeads-1:0] usable;
+    bus = quality.process(conditioned, lead_off, usable);
+    tick_queue.push_back(bus);
+    usable_queue.push_back(usable);
+    qrs.process(bus, usable, blank_next);
+    blank_next = 1'b0;
+    collect();
+  endfunction
+
+  // Move the detector's results to the expected queues
+  function void collect();
+    while (qrs.fiducials.size() != 0) fiducial_queue.push_back(qrs.fiducials.pop_front());
+    while (qrs.decision_ticks.size() != 0) decision_queue.push_back(qrs.decision_ticks.pop_front());
+    while (qrs.watermarks.size() != 0) watermark_queue.push_back(qrs.watermarks.pop_front());
+    while (qrs.rsync_starts.size() != 0) rsync_queue.push_back(qrs.rsync_starts.pop_front());
+    while (qrs.rsync_levels.size() != 0) rsync_level_queue.push_back(qrs.rsync_levels.pop_front());
+  endfunction
+
+  // Expected tick of a modulator-input time
+  function real tick_of_time(real time_s);
+    return (time_s - tick_zero_s) * 1000.0 + path_delay_ticks;
+  endfunction
+
+  // Match true R apex times to fiducial ticks and score the detector
+  function void match_beats(input real truth_times[$], input tick_t fiducial_ticks[$],
+                            input real tolerance_s, output real sensitivity,
+                            output real predictivity, input real score_from_s = 0.0,
+                            input real score_until_s = 1.0e9);
+    real tolerance = tolerance_s * 1000.0;
+    real score_from = tick_of_time(score_from_s);
+    real score_until = tick_of_time(score_until_s);
+    bit used[];
+    int true_positive = 0;
+    int missed = 0;
+    int false_positive = 0;
+    int first = 0;
+
+    used = new[fiducial_ticks.size()];
+    foreach (truth_times[i]) begin
+      real expected = tick_of_time(truth_times[i]);
+      int best = -1;
+      real best_distance = tolerance;
+      if (truth_times[i] < score_from_s || truth_times[i] > score_until_s) continue;
+
+      // Pick the nearest unused fiducial within the tolerance
+      while (first < fiducial_ticks.size() && real'(fiducial_ticks[first]) < expected - tolerance) first++;
+      for (int j = first; j < fiducial_ticks.size() && real'(fiducial_ticks[j]) <= expected + tolerance; j++) begin
+        real distance = real'(fiducial_ticks[j]) - expected;
+        if (distance < 0.0) distance = -distance;
+        if (!used[j] && distance <= best_distance) begin
+          best = j;
+          best_distance = distance;
+        end
+      end
+
+      if (best >= 0) begin
+        used[best] = 1'b1;
+        true_positive++;
+      end else begin
+        missed++;
+        $display("match: missed beat at %.3f s (tick %.1f)", truth_times[i], expected);
+      end
+    end
+
+    foreach (fiducial_ticks[j])
+      if (!used[j] && real'(fiducial_ticks[j]) >= score_from && real'(fiducial_ticks[j]) <= score_until) begin
+        false_positive++;
+        $display("match: false detection at tick %0d (%.3f s)", fiducial_ticks[j],
+                 (real'(fiducial_ticks[j]) - path_delay_ticks) / 1000.0 + tick_zero_s);
+      end
+
+    total_detected += true_positive;
+    total_missed += missed;
+    total_false += false_positive;
+    sensitivity = (true_positive + missed == 0) ? 0.0 : real'(true_positive) / (true_positive + missed);
+    predictivity = (true_positive + false_positive == 0) ? 0.0 : real'(true_positive) / (true_positive + false_positive);
+    $display("match: %0d beats, %0d detected, %0d missed, %0d false, sensitivity %.4f, positive predictivity %.4f",
+             true_positive + missed, true_positive, missed, false_positive, sensitivity, predictivity);
+  endfunction
+
+  // Feed one decimated sample directly, for detector-level tests
+  function void push_sample(dec_sample_t sample, logic [NumLeads-1:0] lead_off = '0);
+    pending_t entry;
+    entry.sample = sample;
+    entry.wait_bits = 0;
+    entry.conditioned_done = 1'b0;
+    condition(entry);
+    finish(entry.conditioned, lead_off);
+  endfunction
+
+  // Feed one conditioned sample directly, skipping the decimator and filters
+  function void push_conditioned(cond_sample_t sample, logic [NumLeads-1:0] lead_off = '0);
+    cond_queue.push_back(sample);
+    finish(sample, lead_off);
+  endfunction
+
+endclass
