@@ -193,6 +193,37 @@ on a lane in one cycle returns its word in the next cycle. The loader writes
 only a bank that is neither active nor in use by a beat, so reads never
 collide with loader writes.
 
+R-sync latency
+--------------
+
+R-sync rises D ticks (``RSYNC_DELAY``, 24 by default) after the fiducial, and
+the fiducial is the tick of the conditioned R apex. The latency from the R
+apex at the modulator input is therefore the decimator delay, plus the delay
+of the conditioning chain at QRS frequencies, plus D ticks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Low-pass
+     - Decimator
+     - Conditioning at 10 to 20 Hz
+     - Latency at D = 24
+     - Measured
+   * - 40 Hz
+     - 8.81 ms
+     - at most 7.42 ms
+     - about 40 ms
+     - 34.4 to 39.6 ms (``signal_model_rsync``), 35.7 to 39.5 ms (``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``)
+   * - 150 Hz
+     - 8.81 ms
+     - at most 2.89 ms
+     - about 36 ms
+     - not measured
+
+The latency stays under 50 ms for every D up to 32. For one complex shape it
+is fixed to within a tick. Across shapes it spreads by a few ticks, because
+the conditioning low-pass is not linear phase (see the known issues).
+
 Resets
 ------
 

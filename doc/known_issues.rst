@@ -1,0 +1,47 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets and features not yet
+built. Each line gives the reason. A test named here runs in ``make test`` and
+is reported as a known failure, which does not fail the run.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Reason
+   * - Pacer detector
+     - Not built yet. The detector's blanking input is tied low at the top, so no tick is blanked, no fiducial carries the pacer flag and no pacer event is written. The 16 kHz CIC output is already brought out for it.
+   * - Rhythm and event unit
+     - Not built yet. No heart-rate, pause, ventricular-run or bigeminy event is written, and the event ring has no producer. The pause of every beat is in its beat record.
+   * - Snippet records
+     - Not built yet. The snippet ring has no producer and the history's snippet read port is tied off.
+
+Missed targets and weaknesses
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - R-sync jitter across complex shapes
+     - The target is one tick from 30 to 240 bpm. For one complex shape the latency is fixed to within a tick, but across shapes it spreads by up to 5.3 ms (34.4 to 39.6 ms through the whole signal path, ``signal_model_rsync``), because the 40 Hz conditioning low-pass is not linear phase and delays a narrow complex more than a wide one. Meeting the target needs a delay-equalized low-pass in the conditioning engine.
+   * - QRS detection in heavy muscle noise
+     - A record with 0.1 mV white noise and 0.4 mV muscle bursts, twice the noise of the noisiest listed record, gave 99.3 % sensitivity and 89.6 % positive predictivity, with the false detections inside the bursts. The 99.5 % figures hold up to the noise of the listed records.
+
+Checks not run
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reason
+   * - ``make coverage``, ``make formal``
+     - Not set up yet. They join CI once every unit runs at the top level.
+   * - ``make synth``, ``make pnr`` and the gate-level run from X
+     - Not set up yet. No timing or area figure exists.

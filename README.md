@@ -1,0 +1,103 @@
+# Roblin-ECG
+
+Roblin-ECG is a three-lead heartbeat classification subsystem for a wearable
+ECG patch, written in SystemVerilog for one 8.192 MHz clock. It takes the
+bitstreams of three delta-sigma modulators, decimates and conditions them,
+detects every QRS complex with a fixed-latency R-sync output, computes
+integer LeGall 5/3 wavelet features in place, classifies each beat with a
+boosted tree ensemble and writes beat records to ring buffers in system
+memory over AXI4. Software controls it over APB4.
+
+```
+ mod_data_i[2:0]                                                       rsync_o
+      |                                                                   ^
+      v                                                                   |
+ +-----------+ 1 kHz +-------------+   +----------------+ tick bus +--------------+
+ | decimator |------>| cond_engine |-->| signal_quality |--------->| qrs_detector |
+ +-----------+       +-------------+   +----------------+    |     +--------------+
+                                                              |         | fiducials, watermark
+                                                              v         v
+                                              +-----------------+   +--------------+  beats  +---------------+
+                                              | lifting_engine  |<--| beat_tracker |-------->| record_writer |--> AXI AW/W/B
+                                              | (history RAMs)  |   +--------------+         +---------------+
+                                              +-----------------+     | posts  ^ verdicts
+                                                                      v        |
+                                 AXI AR/R --> +-------------+ nodes +-------------+
+                                              | model_store |------>| tree_engine |
+                                              +-------------+       +-------------+
+ APB4 <--> rbl_regs (registers, timebase, interrupts, soft reset)          irq_o
+```
+
+## Features
+
+- Modulator clock and capture, a fourth-order CIC per lead and one shared
+  FIR engine for both decimation stages, with saturation flags.
+- Delta-operator conditioning (0.05 or 0.5 Hz high-pass, 50 or 60 Hz notch,
+  40 or 150 Hz low-pass per lead) on one multiply-shift-accumulate datapath,
+  with a shadow coefficient bank and commits at the tick boundary.
+- Lead-off, saturation, flat-line and muscle-noise flags per lead and tick.
+- QRS detection with adaptive thresholds, refractory period, search-back,
+  pause decisions, the beat-free watermark and a fixed-delay R-sync pulse.
+- In-place five-level LeGall 5/3 lifting into a 4,096-tick history per lead.
+- Three beat slots with RR, coefficient, band-energy, QRS width and amplitude
+  features posted the tick they become final.
+- Boosted tree evaluation on two lanes as features arrive, verdicts in
+  fiducial order, and a loader that checks CRC, structure and the verdict
+  budget before an atomic bank swap.
+- Beat records in an AXI4 ring with drop and error accounting, APB4
+  registers, a 48-bit timebase, interrupts and a draining soft reset.
+
+Pacer detection, rhythm events and snippets are not built yet (see
+`doc/known_issues.rst`).
+
+The documents in `doc/` specify the block: `design.rst` (units, schedule,
+messages), `interface.rst` (ports and registers), `model_image.rst`,
+`records.rst`, one page per unit, `design_review.rst` and
+`known_issues.rst`.
+
+## Tests
+
+The test command, which `.ci/run` calls, is
+
+```
+make lint test elab mutants
+```
+
+- `make lint` runs Verilator `-Wall` and slang on the shipped build
+  (`rtl/rbl_sim.f`); every waiver in `rtl/lint.vlt` carries its reason.
+- `make test` builds every testbench with Verilator (assertions on, random
+  initial state) and runs every test listed in `dv/lists/*.txt` on fixed
+  seeds. A test named in `dv/known_failures.txt` is listed in the known
+  issues and is reported without failing the run.
+- `make elab` reads the whole design into Yosys and fails on a latch, a
+  combinational loop, or an undriven or multiply driven net.
+- `make mutants` applies each deliberate test bug of `dv/mutants.tsv` to a
+  copy of the RTL and runs the test that should catch it.
+
+The filter design scripts and the conditioning checks use NumPy and SciPy,
+which `.ci/run` installs into `build/venv`.
+
+## Measured results
+
+Every figure below was measured by `make test`, in the test named.
+
+| Figure | Target | Measured | Test |
+| --- | --- | --- | --- |
+| Conditioned sample error against a double-precision model | 2 LSB | 0.5 LSB, every setting, 1-LSB step into 0.05 Hz included | `cond_*` |
+| QRS sensitivity and positive predictivity | 99.5 % each | 100 % and 100 % over 2,984 beats | `qrs_stats_*` and the other `qrs_*` tests |
+| R-sync latency from the R apex at the modulator input | under 50 ms | 35.7 to 39.5 ms | `top_rsync_60`, `top_rsync_120`, `top_rsync_240` |
+| R-sync jitter | one tick | 3.4 to 3.8 ms across narrow and wide beats (missed, see the known issues) | `top_rsync_*`, `signal_model_rsync` |
+| Verdict after the beat's last feature | 256 cycles | at most 225 cycles at the loader's budget edge, at most 30 cycles in top-level traffic | `tree_latency`, `top_*` |
+| Decimator delay | 9 ms | 8.81 ms | `decimator_sine` |
+| Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
+
+## Repository
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | design, file lists `rbl.f` (synthesis) and `rbl_sim.f` (simulation, adds the RAM macro model) |
+| `dv/` | reference model, environment, unit and top-level testbenches, test lists, mutant table |
+| `doc/` | specification in reStructuredText |
+| `scripts/` | filter design, synthetic ECG, test runner, mutant runner |
+| `syn/` | elaboration script and the RAM macro black box |
+| `sw/` | C register header |
