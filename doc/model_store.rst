@@ -5,7 +5,7 @@ The model store (``rbl_model_store``) holds two model banks, loads an image
 from system memory into the inactive bank over the AXI read channel, checks it
 while it streams in, and makes an accepted bank active at a beat boundary. The
 image format, the check list and the verdict budget formula are given in the
-model image page. This page gives how the loader applies them.
+model image page. This page describes how the loader applies them.
 
 Banks
 -----
@@ -17,9 +17,9 @@ Each bank contains:
 - its version, feature count, tree count, and the P of each lane (for the budget check of later loads)
 
 A bank is *active* when beats are allocated to it, *pending* when it holds an
-accepted model that has not been swapped in, and *valid* when it holds an
-accepted model that is active or pending. After reset no bank is valid and the
-active bank is 0.
+accepted model that has not been swapped in, and *valid* from the acceptance
+of its model until a load starts to overwrite it or a clear drops it while
+pending. After reset no bank is valid and the active bank is 0.
 
 Read ports
 ^^^^^^^^^^
@@ -140,12 +140,12 @@ Loading
 Start and wait
 ^^^^^^^^^^^^^^
 
-``load_i`` captures ``address_i`` and targets the inactive bank (the one that
-``bank_o`` does not name). A pending bank is the inactive bank, so
-``pending_o`` falls at once. The load then waits while ``bank_busy_i`` shows
-the target bank in use by a beat in flight, and while reads of an aborted load
-are still outstanding. When the wait ends the target bank stops being valid
-and the first burst is issued. ``loading_o`` is high
+When you write ``MODEL_LOAD``, ``load_i`` captures ``address_i`` and targets
+the inactive bank (the one that ``bank_o`` does not name). A pending bank is
+the inactive bank, so ``pending_o`` falls at once. The load then waits while
+``bank_busy_i`` shows the target bank in use by a beat in flight, and while
+reads of an aborted load are still outstanding. When the wait ends the target
+bank stops being valid and the first burst is issued. ``loading_o`` is high
 from the cycle after ``load_i`` until the result pulse. A ``load_i`` while
 ``loading_o`` is high or while ``drain_i`` is high is ignored (the register
 block refuses it).
@@ -271,10 +271,11 @@ Result
 ^^^^^^
 
 An image that passes every check makes the target bank valid and pending with
-its version, tree count and lane P values, sets ``reason_o`` to 0 and pulses
-``accepted_o``. A rejected image leaves the target bank invalid and the active
-bank untouched, sets ``reason_o`` to the reason code and pulses
-``rejected_o``.
+its version, feature count, tree count and lane P values, sets ``reason_o`` to
+0 and pulses ``accepted_o``. A rejected load leaves the active bank untouched,
+sets ``reason_o`` to the reason code and pulses ``rejected_o``. The target
+bank stays invalid if the wait had ended, and keeps its valid bit if the load
+was aborted while waiting.
 
 Swap
 ----
@@ -322,3 +323,9 @@ The module carries concurrent assertions that:
 - a loader write and a node read never meet on one RAM, and no node read targets an invalid bank
 - the active bank changes only with the swap pulse, and leaves a valid model and no pending bank
 - a pending bank is the valid inactive bank and no load runs while it is pending
+
+Tests
+-----
+
+The model store is tested together with the tree engine in one testbench.
+The tree engine page lists the tests.

@@ -104,7 +104,7 @@ makes the matching trees ready at the end of the cycle. A node that is
 evaluated in the cycle of a post sees that post, because the bitmap and the
 feature value are bypassed from the post. A tree is therefore never blocked on
 a feature that is already posted, and an assertion checks this for every slot
-and tree in every cycle.
+and tree (see Assertions).
 
 A blocked tree keeps its pointer on the node that tests the missing feature.
 When it wakes, that node is read again.
@@ -281,7 +281,7 @@ run from random initial state with assertions on.
    * - ``tree_random``, ``tree_random_seed2``, ``tree_random_seed3``
      - nine random models each (1 to 64 trees, 1 to 64 features, some with post-RR), every third image with an error response, 270 beats, three slots busy, AXI stalls
    * - ``tree_budget_edge``
-     - models at exactly max(P) + F + 32 = 256 (accepted) and one read over (rejected), with and without the active model's P
+     - models at exactly max(P) + F + 32 = 256 (accepted) and one read over (rejected), with and without the active model's P, first built from chains and then from random deep trees
    * - ``tree_latency``
      - the worst case of the latency section, across a swap
    * - ``tree_malformed``

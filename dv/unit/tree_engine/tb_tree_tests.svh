@@ -79,6 +79,50 @@ function automatic int spine_model(string name, int version, int count, int post
   return add_model(model);
 endfunction
 
+// Random deep trees, half with post-RR at the root, filled with chains so that
+// max(P new, P active) + F reaches exactly 224 on both lanes, or one read more
+function automatic int edge_model(string name, int version, bit over);
+  tb_model model;
+  int full[2];
+  int post[2];
+  int active_full[2];
+  int active_post[2];
+  model = new(name, version, 8);
+  model.descriptor[7] = tb_model::kind_descriptor(1);
+  for (int t = 0; t < 16; t++) begin
+    word_t nodes[$];
+    grow_tree(6, 10, 127, 7, -1, nodes);
+    if ((t / 2) % 2 == 0 && nodes[0][31] == 1'b0) begin
+      nodes[0][30:25] = 6'd7;
+    end
+    model.add_tree(t % 2, $urandom_range(4), nodes);
+  end
+  active_post = '{0, 0};
+  if (ref_valid) begin
+    models[ref_bank_model[ref_active]].lane_budget(active_full, active_post);
+  end
+  model.lane_budget(full, post);
+  for (int lane = 0; lane < 2; lane++) begin
+    int need;
+    need = Budget - Overhead - full[lane] - ((post[lane] > active_post[lane]) ? post[lane] : active_post[lane]);
+    if (need < 0) begin
+      fail($sformatf("%s: random trees already over the budget", name));
+    end
+    while (need > 0) begin
+      word_t nodes[$];
+      int reads;
+      reads = (need >= 7) ? 7 : need;
+      spine_tree(reads - 1, 7, -1, 1, nodes);
+      model.add_tree(lane, $urandom_range(4), nodes);
+      need -= reads;
+    end
+  end
+  if (over) begin
+    model.add_tree(0, 0, '{leaf_node(3)});
+  end
+  return add_model(model);
+endfunction
+
 task automatic load_and_check(int model_index, int error_word = -1);
   int expected;
   expected = models[model_index].expect_reason;
@@ -237,6 +281,20 @@ task automatic test_budget_edge();
   expect_last(0);
   run_beats(4, 300, 100);
   finish_beats();
+
+  // Random trees at the edge and one read over, against the active model's P
+  for (int round = 0; round < 4; round++) begin
+    int over;
+    int at_edge;
+    over = edge_model($sformatf("random one read over %0d", round), 20 + round, 1);
+    load_and_check(over);
+    expect_last(11);
+    at_edge = edge_model($sformatf("random at the edge %0d", round), 30 + round, 0);
+    load_and_check(at_edge);
+    expect_last(0);
+    run_beats(6, 300, 100);
+    finish_beats();
+  end
 endtask
 
 // Older beat's post-RR and a newer beat's features in one tick, across a swap
