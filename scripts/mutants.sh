@@ -105,6 +105,7 @@ case ${1:-} in
     draw "$@"
     ;;
   run)
+    mkdir -p "$build"
     export -f run_one
     export build
     grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
