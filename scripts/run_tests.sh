@@ -55,10 +55,16 @@ for bench in "${!benches[@]}"; do
   fi
 done
 
-# Run the tests
+# Run the tests, the long whole-path benches first so the others fill in around them
 rm -f "$build"/results/*
-for name in "${names[@]}"; do
-  printf '%s\0%s\0%s\0%s\0' "$name" "${bench_of[$name]}" "${args_of[$name]}" "${check_of[$name]}"
+for pass in long short; do
+  for name in "${names[@]}"; do
+    case ${bench_of[$name]} in
+      tb_top | tb_signal_path) [[ $pass == long ]] || continue ;;
+      *) [[ $pass == short ]] || continue ;;
+    esac
+    printf '%s\0%s\0%s\0%s\0' "$name" "${bench_of[$name]}" "${args_of[$name]}" "${check_of[$name]}"
+  done
 done | xargs -0 -n 4 -P "$jobs" bash -c 'run_one "$@"' _
 
 # Count in list order
