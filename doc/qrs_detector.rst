@@ -280,11 +280,17 @@ Learning
 
 The first 2,048 ticks after reset or ``clear_i`` are learning ticks, and so
 are the 2,048 ticks after a pause expiry that restarts learning (see
-deadlines). They are never eligible, and the detector only records ``smax``, the largest ``s[n]``
-over them. While the last learning tick (the 2,048th) is processed, the
-levels are set from ``smax``, the anchor becomes that tick's index as a
-virtual anchor, ``E`` becomes the index plus one and the watermark becomes the
-index.
+deadlines). They are never eligible, and the detector only records ``smax``,
+the largest ``s[n]`` over them. The first 384 learning ticks
+(``LearnSettleTicks``) are left out of ``smax`` in every learning period.
+After a reset the decimator and conditioning filters start from zero state
+and ring for a few hundred ticks, and a maximum taken over that ringing can
+hold the threshold above every beat for many seconds at 30 bpm. The interval
+is kept short because a beat 0.4 s after the start may be the only one in
+the learning ticks. While the last learning tick (the 2,048th) is
+processed, the levels are set from ``smax``, the anchor becomes that tick's
+index as a virtual anchor, ``E`` becomes the index plus one and the
+watermark becomes the index.
 
 Noise peaks
 ^^^^^^^^^^^
@@ -512,13 +518,15 @@ generator sums Gaussian P, Q, R, S and T waves with random shapes and lead
 projections, adds noise, muscle bursts, baseline wander and mains
 interference, passes the record through a causal second-order 0.5 Hz (or
 0.05 Hz) high-pass, a 50 or 60 Hz notch and a second-order 40 Hz (or 150 Hz)
-low-pass at 1 kHz, and scales 1 mV to 2^20 LSB. Its R annotations are the
-ground truth.
+low-pass at 1 kHz, and scales 1 mV to 2^20 LSB. It can also add the ringing
+of the filters after a reset (a 25 Hz oscillation decaying with a 60 ms time
+constant, railed at first). Its R annotations are the ground truth.
 
 The testbench matches each annotation to the nearest fiducial within 100
 ticks and prints every miss and every false detection. Beats in the first
 2,500 ticks, and in the 2,500 ticks after a clear or reset, are not scored
-because the detector is learning. A fiducial is on the apex when it is
+because the detector is learning (``qrs_cold_30bpm`` scores from tick
+2,048). A fiducial is on the apex when it is
 within one tick of the largest summed absolute value of the noise-free
 conditioned record within 60 ticks of the annotation. Every test also checks
 the cycle of each output change, strictly increasing fiducials, the
@@ -559,6 +567,11 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
    * - ``qrs_slow_search_back``
      - 30 bpm, eight weak beats, pause length 3,000
      - all found by search-back, drop counter zero
+   * - ``qrs_cold_30bpm``
+     - start from reset with the filter ringing, 30 bpm from 0.2 s, RR equal
+       to the pause length, normal and wide beats alternating
+     - every beat after learning real-time and on the apex, scored from
+       tick 2,048, no pause expiry
    * - ``qrs_rr240``
      - RR 240 ms
      - every beat detected in real time
@@ -597,7 +610,7 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - ticks 8 to 48 cycles apart at random
      - same results as the model, outputs 6 cycles after each strobe
 
-Results of the last run, on 36 tests and 2,984 scored beats:
+Results of the last run, on 37 tests and 2,988 scored beats:
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +620,7 @@ Results of the last run, on 36 tests and 2,984 scored beats:
    * - statistical records (20 minutes, 1,626 beats)
      - 0 missed, 0 false, sensitivity and positive predictivity 100%
    * - all tests
-     - 0 missed, 0 false, 36 of 36 pass, every run equal to the model
+     - 0 missed, 0 false, 37 of 37 pass, every run equal to the model
    * - fiducial distance from the apex, directed tests
      - at most 1 tick (wide beats at 30 bpm), else 0
    * - R-sync after the fiducial

@@ -31,6 +31,7 @@ module rbl_qrs_detector
   localparam int unsigned LevelDeltaWidth = SmoothWidth + 1;
   localparam int unsigned LearnTicks = 2048;
   localparam int unsigned LearnWidth = $clog2(LearnTicks);
+  localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned BlockShift = 4;
   localparam int unsigned SpanBlocks = 3;
   localparam int unsigned SpanAfter = 63;
@@ -188,6 +189,7 @@ module rbl_qrs_detector
   logic rsync_start;
   logic [7:0] rsync_count_next;
   logic learn_end;
+  logic learn_settled;
 
   // Beat-path samples and quality flags reach the detector only through usable_i
   logic unused_tick;
@@ -432,6 +434,9 @@ module rbl_qrs_detector
   assign pause_mark = index_q - TickWidth'(short_t'(elapsed - ShortWidth'(pause)));
   assign learn_end = learning_q && (learn_count_q == LearnWidth'(LearnTicks - 1));
 
+  // Skip the filter start-up transient, which would hold the threshold above every beat
+  assign learn_settled = learn_count_q >= LearnWidth'(LearnSettleTicks);
+
   // Signal and noise levels
   always_comb begin
     level_delta_t delta;
@@ -579,7 +584,7 @@ module rbl_qrs_detector
         // Learning
         if (learning_q) begin
           learn_count_q <= learn_count_q + 1'b1;
-          if (smooth > smooth_max_q) begin
+          if (learn_settled && smooth > smooth_max_q) begin
             smooth_max_q <= smooth;
           end
           if (learn_end) begin

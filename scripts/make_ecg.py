@@ -209,6 +209,10 @@ def main():
 
     conditioned = condition(noisy, spec)
     reference = condition(clean, spec)
+    # Add the start-up ringing of the filters after a reset
+    if "startup" in spec:
+        ring = float(spec["startup"]) * np.exp(-t / 0.06) * np.sin(2 * np.pi * 25 * t)
+        conditioned += ring[None, :] * rng.uniform(0.5, 1.0, LEADS)[:, None]
     samples = np.clip(np.round(conditioned * LSB_PER_MV), -SAMPLE_MAX - 1, SAMPLE_MAX)
     samples = samples.astype(np.int64)
 

@@ -8,6 +8,7 @@ import sys
 LEADS = 3
 CONFIRM = 24
 LEARN_TICKS = 2048
+LEARN_SETTLE_TICKS = 384
 JOIN_TICKS = 255
 SPAN_AFTER = 63
 RR_INITIAL = 1000
@@ -127,7 +128,9 @@ class Detector:
         decided = False
 
         if self.learning:
-            self.smooth_max = max(self.smooth_max, s)
+            # Skip the filter start-up transient
+            if self.learn_count >= LEARN_SETTLE_TICKS:
+                self.smooth_max = max(self.smooth_max, s)
             self.learn_count += 1
             if self.learn_count == LEARN_TICKS:
                 self.learning = False
