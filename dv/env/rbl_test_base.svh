@@ -1,0 +1,285 @@
+// Top-level test base
+
+class rbl_test_base;
+
+  string name = "base";
+  virtual rbl_tb_if tb;
+  rbl_apb_driver apb;
+  rbl_axi_memory memory;
+  rbl_scoreboard scoreboard;
+  rbl_ecg_source ecg;
+  rbl_modulator modulators[NumLeads];
+
+  // Record length and traffic knobs
+  real seconds = 8.0;
+  bit [31:0] ring_base = 32'h0001_0000;
+  int unsigned ring_size = 256;
+  bit [31:0] model_base = 32'h0008_0000;
+  int unsigned model_slot;
+  int unsigned pause_ticks = 2000;
+  int unsigned pre_fiducial = 96;
+  int unsigned minimum_verdicts = 1;
+
+  // Modulator time axis
+  longint unsigned bits_driven;
+  longint first_bit_cycle = -1;
+
+
+  function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
+    this.tb = tb;
+    this.apb = apb;
+    this.memory = memory;
+    this.scoreboard = scoreboard;
+    ecg = new();
+    foreach (modulators[lead]) modulators[lead] = new();
+  endfunction
+
+  // Test steps that a test overrides
+  virtual function void configure();
+  endfunction
+
+  virtual task scenario();
+    run_for(seconds);
+  endtask
+
+  virtual function bit extra_checks();
+    return 1;
+  endfunction
+
+  // Whole test
+  task run();
+    real started;
+    $display("test %s: start", name);
+    configure();
+    if (!$value$plusargs("seconds=%f", seconds)) ;
+    $display("test %s: %s", name, ecg.describe());
+    fork
+      drive_modulators();
+    join_none
+    hard_reset(1);
+    setup();
+    scenario();
+    finish();
+  endtask
+
+  // Reset the block, and the memory port with it when asked
+  task hard_reset(bit with_memory, int unsigned cycles = 5);
+    $display("test %s: hard reset%s at cycle %0d", name, with_memory ? " with the memory port" : "", tb.cycle);
+    @(negedge tb.clk_i);
+    tb.rst_n = 0;
+    if (with_memory) tb.memory_rst_n = 0;
+    repeat (cycles) @(negedge tb.clk_i);
+    tb.rst_n = 1;
+    tb.memory_rst_n = 1;
+  endtask
+
+  // Registers with their model mirrors
+  task write_register(string field, bit [31:0] value, int unsigned ring = 0);
+    apb.set_register(field, value, ring);
+    case (field)
+      "PAUSE": begin
+        scoreboard.signal.set_pause(value);
+        scoreboard.beat.set_pause(value);
+      end
+      "PRE_FIDUCIAL": scoreboard.beat.set_pre_fiducial(value);
+      "REFRACTORY": scoreboard.signal.set_refractory(value);
+      "RSYNC_DELAY": scoreboard.signal.set_rsync_delay(value);
+      "RSYNC_WIDTH": scoreboard.signal.set_rsync_width(value);
+      "LEAD_ENABLE": scoreboard.signal.set_lead_enable(value);
+      "BEAT_SHIFT": scoreboard.signal.set_beat_shift(value);
+      "COND_SELECT": scoreboard.signal.set_cond_select(value);
+      "LEAD_OFF_DEBOUNCE": scoreboard.signal.set_lead_off_debounce(value);
+      "RUN_LIMIT": scoreboard.signal.set_run_limit(value);
+      "FLAT_THRESHOLD": scoreboard.signal.set_flat_threshold(value);
+      "NOISE_THRESHOLD": scoreboard.signal.set_noise_threshold(value);
+      "RING_TAIL": scoreboard.rings[ring].tail = value;
+      default: ;
+    endcase
+  endtask
+
+  task enable_ring(int unsigned ring, bit [31:0] base, int unsigned size);
+    write_register("RING_CTRL", 0, ring);
+    write_register("RING_BASE", base, ring);
+    write_register("RING_SIZE", size, ring);
+    write_register("RING_CTRL", 1, ring);
+    scoreboard.rings[ring].enable(base, size);
+    memory.fill(base, size * scoreboard.rings[ring].record_words, 32'hDEAD_BEEF);
+  endtask
+
+  // Registers and the beat ring after a hard reset
+  virtual task setup();
+    apb.wait_reset();
+    write_register("IRQ_ENABLE", 32'hFFF);
+    write_register("PAUSE", pause_ticks);
+    write_register("PRE_FIDUCIAL", pre_fiducial);
+    enable_ring(0, ring_base, ring_size);
+  endtask
+
+  // Place an image, start its load and wait for the result
+  task load_model(rbl_image_builder builder, bit wait_result = 1, bit read_error = 0,
+                  output load_reason_e expected);
+    bit [31:0] image[$];
+    bit [31:0] address;
+    int unsigned results;
+    builder.build(image);
+    address = next_model_address();
+    memory.load(address, image);
+    expected = scoreboard.beat.stage_load(image, read_error);
+    $display("test %s: load %s at 0x%08x (%0d words), expecting %s", name, builder.describe(), address, image.size(), expected.name());
+    results = scoreboard.loads_accepted + scoreboard.loads_rejected;
+    write_register("MODEL_ADDR", address);
+    write_register("MODEL_LOAD", 1);
+    if (!wait_result) return;
+    wait_load(results);
+  endtask
+
+  // Image places of 32 KB, reused in turn
+  function bit [31:0] next_model_address();
+    return model_base + 32'h8000 * (model_slot++ % 8);
+  endfunction
+
+  task wait_load(int unsigned results, int unsigned limit = 400000);
+    int unsigned waited = 0;
+    while (scoreboard.loads_accepted + scoreboard.loads_rejected == results && waited < limit) begin
+      @(negedge tb.clk_i);
+      waited++;
+    end
+    if (waited >= limit) scoreboard.fail("load", "no load result");
+  endtask
+
+  // Wait until the tracker allocates another beat
+  task wait_allocation(longint limit_cycles = 40000000);
+    int unsigned seen = scoreboard.allocations;
+    longint stop = tb.cycle + limit_cycles;
+    while (scoreboard.allocations == seen && tb.cycle < stop) @(negedge tb.clk_i);
+    if (scoreboard.allocations == seen) scoreboard.fail("test", "no allocation to wait for");
+  endtask
+
+  task set_run(bit run);
+    apb.set_run(run);
+  endtask
+
+  // Let the record play for a while
+  task run_for(real duration_s);
+    longint cycles = longint'(duration_s * 8192000.0);
+    longint stop = tb.cycle + cycles;
+    real next_report = $floor(ecg_time()) + 1.0;
+    $display("test %s: running %.2f s of ECG", name, duration_s);
+    while (tb.cycle < stop) begin
+      #1ms;
+      if (ecg_time() >= next_report) begin
+        $display("test %s: ECG time %.1f s, %0d ticks, %0d fiducials, %0d verdicts, %0d records, %0d mismatches",
+                 name, ecg_time(), scoreboard.ticks, scoreboard.fiducials, scoreboard.verdicts, scoreboard.records, scoreboard.errors);
+        next_report += 1.0;
+        $fflush();
+      end
+    end
+  endtask
+
+  function real ecg_time();
+    return bits_driven / 512000.0;
+  endfunction
+
+  // Drive the modulators just after each rising edge of mod_clk_o
+  task drive_modulators();
+    real value[NumLeads];
+    real time_s;
+    forever begin
+      @(posedge tb.mod_clk);
+      @(negedge tb.clk_i);
+      if (tb.rst_n !== 1'b1) continue;
+      if (first_bit_cycle < 0) first_bit_cycle = tb.cycle;
+      time_s = ecg_time();
+      ecg.sample(time_s, value);
+      foreach (value[lead]) begin
+        tb.mod_data[lead] = modulators[lead].step(value[lead]);
+        tb.lead_off[lead] = ecg.lead_off(lead, time_s);
+      end
+      bits_driven++;
+    end
+  endtask
+
+  // Cycle at which the modulator input showed a given ECG time
+  function real cycle_of_time(real time_s);
+    return first_bit_cycle + time_s * 8192000.0;
+  endfunction
+
+  // Latency of every R-sync pulse from the R apex before it
+  function void measure_rsync(output real minimum_ms, output real maximum_ms, output int unsigned matched,
+                              input real from_s = 0.0);
+    real apexes[$];
+    minimum_ms = 1.0e9;
+    maximum_ms = -1.0e9;
+    matched = 0;
+    ecg.r_peaks(apexes, ecg_time());
+    foreach (scoreboard.rsync_cycles[i]) begin
+      real best = -1.0;
+      real best_apex = 0.0;
+      foreach (apexes[k]) begin
+        real latency = (scoreboard.rsync_cycles[i] - cycle_of_time(apexes[k])) / 8192.0;
+        if (apexes[k] >= from_s && latency > 0.0 && latency < 100.0 && (best < 0.0 || latency < best)) begin
+          best = latency;
+          best_apex = apexes[k];
+        end
+      end
+      if (best < 0.0) begin
+        $display("rsync: pulse at cycle %0d matches no R peak", scoreboard.rsync_cycles[i]);
+        continue;
+      end
+      matched++;
+      if (best < minimum_ms) minimum_ms = best;
+      if (best > maximum_ms) maximum_ms = best;
+      $display("rsync: R peak at %.4f s, pulse %.3f ms later (bound 50 ms)", best_apex, best);
+    end
+  endfunction
+
+  // Script one beat per apex time, then a far beat that stops automatic beats
+  function void script_beats(real apexes[$], rbl_ecg_source::beat_class_e kinds[$]);
+    ecg.beats.delete();
+    foreach (apexes[i]) ecg.add_beat(apexes[i], i == 0 ? 1.0 : apexes[i] - apexes[i - 1], kinds[i]);
+    ecg.add_beat(apexes[$] + 1000.0, 1000.0, rbl_ecg_source::BeatNormal);
+  endfunction
+
+  // Scale the waves of one beat, for a beat the detector can miss
+  function void scale_beat(int unsigned index, real factor);
+    foreach (ecg.beats[index].waves[w])
+      foreach (ecg.beats[index].waves[w].amplitude[lead]) ecg.beats[index].waves[w].amplitude[lead] *= factor;
+  endfunction
+
+  // A random model that fits the budget
+  function rbl_image_builder random_model(bit [15:0] version, int unsigned features, int unsigned trees,
+                                          int unsigned depth, bit [7:0] kinds = 8'hFF);
+    rbl_image_builder builder = new(version);
+    builder.random_model(features, trees, depth, kinds);
+    builder.place();
+    while (!builder.within_budget(scoreboard.beat.banks[scoreboard.beat.active_bank].lane_p) && builder.tree_count() > 1) begin
+      builder.tree_first.pop_back();
+      builder.tree_size.pop_back();
+      builder.tree_class.pop_back();
+      builder.tree_lane_request.pop_back();
+      builder.place();
+    end
+    return builder;
+  endfunction
+
+  // Let the beats in flight finish, then check and report
+  task finish();
+    bit passed;
+    $display("test %s: draining", name);
+    repeat (600) @(negedge tb.clk_i);
+    scoreboard.check_order();
+    scoreboard.check_leftovers();
+    scoreboard.report();
+    memory.report();
+    passed = scoreboard.errors == 0 && memory.errors == 0;
+    if (scoreboard.verdicts < minimum_verdicts) begin
+      $display("test %s: %0d verdicts, at least %0d needed", name, scoreboard.verdicts, minimum_verdicts);
+      passed = 0;
+    end
+    if (!extra_checks()) passed = 0;
+    $display("test %s: %0d cycles, ECG time %.2f s", name, tb.cycle, ecg_time());
+    if (passed) $display("TEST PASSED");
+    else $display("TEST FAILED");
+  endtask
+
+endclass
