@@ -3,6 +3,7 @@
 class rbl_qrs_model;
 
   localparam int unsigned LearningTicks = 2048;
+  localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned JoinTicks = 255;
   localparam int unsigned SpanTicks = 64;
   localparam longint unsigned HistoryReach = 3967;
@@ -286,7 +287,9 @@ class rbl_qrs_model;
 
     // Learning
     if (learning) begin
-      if (smoothed_now > learning_max) learning_max = smoothed_now;
+      // Leave out the first ticks, where the filters still ring from their zero start
+      if (learning_count >= LearnSettleTicks && smoothed_now > learning_max)
+        learning_max = smoothed_now;
       learning_count++;
       if (learning_count == LearningTicks) begin
         signal_level = learning_max >> 1;
