@@ -285,7 +285,7 @@ run from random initial state with assertions on.
    * - ``tree_latency``
      - the worst case of the latency section, across a swap
    * - ``tree_malformed``
-     - 24 faulty images, each with its reason code, no swap and the old model still in use
+     - 25 faulty images, each with its reason code, no swap and the old model still in use
    * - ``tree_large``
      - 33 trees of 121 nodes and 31 single-leaf trees (4,024 nodes, lane 0 past 2,048 nodes)
    * - ``tree_reload``

@@ -327,7 +327,7 @@ task automatic test_malformed();
   good = random_model("good", 40, 8, 6, 4, 5);
   load_and_check(good);
   run_beats(3, 100, 100);
-  for (int fault = 0; fault < 24; fault++) begin
+  for (int fault = 0; fault < 25; fault++) begin
     tb_model model;
     int index;
     int error_word;
@@ -465,6 +465,11 @@ task automatic test_malformed();
         model.name = "empty feature table";
         model.features = 0;
         model.expect_reason = 3;
+      end
+      24: begin
+        model.name = "reserved bits in the last leaf";
+        model.lane_word[1][model.lane_word[1].size()-1][20] = 1'b1;
+        model.expect_reason = 6;
       end
       default: ;
     endcase
