@@ -250,9 +250,13 @@ Thresholds
 The signal level ``SPK`` and the noise level ``NPK`` are 38 bits unsigned and
 zero after reset. The threshold is
 
-``THR = NPK + ((SPK - NPK) >> 2)`` when ``SPK > NPK``, else ``THR = NPK``,
+``THR = max(L, 16)``, where the level threshold is
+``L = NPK + ((SPK - NPK) >> 2)`` when ``SPK > NPK``, else ``L = NPK``,
 
-and the search-back threshold is ``THR >> 1``. Both are derived from the
+and the search-back threshold is ``THR >> 1``, taken from the floored value.
+The floor is needed because the smoother stops falling at 15 when ``e`` is
+zero (``s >> 4`` is zero below 16), and a threshold of 15 or less would never
+let the detector arm after a quiet learning period. Both are derived from the
 levels as they stand before a tick is processed. Every level update is made
 from the values before the tick, and all take effect for the next tick.
 
@@ -458,10 +462,11 @@ fiducial was decided in the tick, the detector acts once:
 4. Else the pause has expired. The watermark becomes ``A + P``, A becomes
    ``A + P`` as a virtual anchor, the stage becomes 0, ``E = max(E, T + 1)``,
    the block entries are emptied and the signal level decays as in the
-   threshold table. The candidate is not held in this case. If ``THR`` is
+   threshold table. The candidate is not held in this case. If ``L`` is
    zero before the tick, learning restarts from its first tick (``smax``
-   zero), because with zero levels no tick can ever arm a detection. This
-   happens when every lead was out of use or flat through learning.
+   zero), so that the levels are learned from the record rather than left at
+   the floor. This happens when every lead was out of use or flat through
+   learning.
 
 A deadline that falls while a detection is open waits until the detection is
 decided, and that decision restarts the timer, so a tick holds either a

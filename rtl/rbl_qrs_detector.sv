@@ -47,6 +47,7 @@ module rbl_qrs_detector
   localparam int unsigned ShortWidth = 16;
 
   typedef logic [SmoothWidth-1:0] level_t;
+  localparam level_t ThresholdFloor = level_t'(16);
   typedef logic signed [LevelDeltaWidth-1:0] level_delta_t;
   typedef logic [PeakWidth-1:0] peak_t;
 
@@ -142,6 +143,7 @@ module rbl_qrs_detector
   peak_t span_value;
   short_t span_tick;
   logic span_blank;
+  level_t level_threshold;
   level_t threshold;
   level_t half_threshold;
   logic previous_eligible;
@@ -258,9 +260,16 @@ module rbl_qrs_detector
   // Thresholds from the levels
   always_comb begin
     if (signal_level_q > noise_level_q) begin
-      threshold = noise_level_q + ((signal_level_q - noise_level_q) >> 2);
+      level_threshold = noise_level_q + ((signal_level_q - noise_level_q) >> 2);
     end else begin
-      threshold = noise_level_q;
+      level_threshold = noise_level_q;
+    end
+
+    // Keep the threshold above 15, where the smoother settles when the energy is zero
+    if (level_threshold < ThresholdFloor) begin
+      threshold = ThresholdFloor;
+    end else begin
+      threshold = level_threshold;
     end
     half_threshold = threshold >> 1;
   end
@@ -638,8 +647,8 @@ module rbl_qrs_detector
             eligible_start_q <= next_tick;
           end
 
-          // Learn again when the levels are zero, which can never arm a detection
-          if (threshold == '0) begin
+          // Learn again when the levels are zero
+          if (level_threshold == '0) begin
             learning_q <= 1'b1;
             learn_count_q <= '0;
             smooth_max_q <= '0;

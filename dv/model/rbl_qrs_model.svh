@@ -7,6 +7,7 @@ class rbl_qrs_model;
   localparam int unsigned JoinTicks = 255;
   localparam int unsigned SpanTicks = 64;
   localparam longint unsigned HistoryReach = 3967;
+  localparam longint unsigned ThresholdFloor = 16;
 
   typedef struct {
     bit valid;
@@ -151,9 +152,16 @@ class rbl_qrs_model;
     return (pause < PauseMin) ? PauseMin : (pause > PauseMax) ? PauseMax : pause;
   endfunction
 
-  function longint unsigned threshold();
+  // Level threshold before the floor
+  function longint unsigned level_threshold();
     if (signal_level > noise_level) return noise_level + ((signal_level - noise_level) >> 2);
     return noise_level;
+  endfunction
+
+  // Floor the threshold, because s rests at 15 between beats and could never fall below a lower one
+  function longint unsigned threshold();
+    longint unsigned level_limit = level_threshold();
+    return (level_limit < ThresholdFloor) ? ThresholdFloor : level_limit;
   endfunction
 
   function int unsigned average_rr();
@@ -230,6 +238,7 @@ class rbl_qrs_model;
     longint filtered;
     longint level;
     longint unsigned smoothed_now;
+    longint unsigned level_limit = level_threshold();
     longint unsigned limit = threshold();
     longint unsigned next_signal = signal_level;
     longint unsigned next_noise = noise_level;
@@ -384,8 +393,8 @@ class rbl_qrs_model;
         if (signal_level > noise_level)
           next_signal = noise_level + ((signal_level - noise_level) >> 1);
 
-        // Zero levels can never arm, so learn again
-        if (limit == 0) begin
+        // Learn again when the levels are zero, so they are not left at the floor
+        if (level_limit == 0) begin
           learning_count = 0;
           learning_max = 0;
         end

@@ -9,6 +9,7 @@ LEADS = 3
 CONFIRM = 24
 LEARN_TICKS = 2048
 LEARN_SETTLE_TICKS = 384
+THRESHOLD_FLOOR = 16
 JOIN_TICKS = 255
 SPAN_AFTER = 63
 RR_INITIAL = 1000
@@ -62,10 +63,13 @@ class Detector:
         self.search_back_count = 0
         self.drop_count = 0
 
-    def threshold(self):
+    def level_threshold(self):
         if self.spk > self.npk:
             return self.npk + ((self.spk - self.npk) >> 2)
         return self.npk
+
+    def threshold(self):
+        return max(self.level_threshold(), THRESHOLD_FLOOR)
 
     def set_watermark(self, tick, value):
         self.watermark = value
@@ -207,7 +211,7 @@ class Detector:
                     self.blocks = [None, None, None]
                     if self.spk > self.npk:
                         spk_next = self.npk + ((self.spk - self.npk) >> 1)
-                    if threshold == 0:
+                    if self.level_threshold() == 0:
                         self.learning = True
                         self.learn_count = 0
                         self.smooth_max = 0
