@@ -21,7 +21,7 @@ does not exist yet says so, and the known-issues page lists it.
      - Timing the fiducial and R-sync from the smoothed derivative energy gives a latency that moves with QRS shape (36 to 56 ms) and about 20 ticks of jitter, and the smoother delay was missing from the budget.
      - high
      - Energy only detects. The fiducial is the largest value of a peak signal built from the conditioned samples, R-sync fires exactly D ticks after it, and late or search-back beats get a flag and no pulse.
-     - ``qrs_apex_narrow_*`` and ``qrs_apex_wide_*`` at 30, 60, 120 and 240 bpm (fiducial on the apex, R-sync exactly D after it), ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240`` (latency and jitter from the modulator input)
+     - ``qrs_apex_narrow_*`` and ``qrs_apex_wide_*`` at 30, 60, 120 and 240 bpm (fiducial on the apex, R-sync exactly D after it), ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240`` (latency and jitter from the modulator input, which fail on the jitter across complex shapes listed in the known issues)
    * - 2
      - A feature that is final before its beat is allocated is never posted, so the beat's trees block and in-order retirement hangs. Catch-up of a level-2 approximation would read a level-3 value, because lifting overwrites it in place.
      - high

@@ -29,11 +29,24 @@ Missed targets and weaknesses
    * - Item
      - Reason
    * - R-sync jitter across complex shapes
-     - The target is one tick from 30 to 240 bpm. For one complex shape the latency is fixed to within a tick, but across shapes it spreads by up to 5.3 ms (34.4 to 39.6 ms through the whole signal path, ``signal_model_rsync``), because the 40 Hz conditioning low-pass is not linear phase and delays a narrow complex more than a wide one. Meeting the target needs a delay-equalized low-pass in the conditioning engine.
+     - The target is one tick from 30 to 240 bpm. For one complex shape the latency is fixed to within a tick, but across shapes it spreads by up to 5.3 ms (34.4 to 39.6 ms through the whole signal path, ``signal_model_rsync``), because the 40 Hz conditioning low-pass is not linear phase and delays a narrow complex more than a wide one. Meeting the target needs a delay-equalized low-pass in the conditioning engine. The tests ``signal_model_rsync``, ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120`` and ``top_rsync_240`` measure it and fail on the jitter alone.
    * - QRS detection in heavy muscle noise
      - A record with 0.1 mV white noise and 0.4 mV muscle bursts, twice the noise of the noisiest listed record, gave 99.3 % sensitivity and 89.6 % positive predictivity, with the false detections inside the bursts. The 99.5 % figures hold up to the noise of the listed records.
    * - QRS detection of a clean 30 bpm record with no start-up transient
      - Started at tick 0 with no filter ringing and no beat in the learning ticks after the first 384, the detector model picks a T wave by search-back at about tick 2,570, which counts as a false detection. Found with the detector model outside the test list.
+
+Coverage gaps
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - Detector learning restart
+     - The restart at a pause expiry with zero levels is specified and built, but no test reaches it, because it needs every lead out of use for longer than the pause length.
+   * - Verdict budget at the top level
+     - The 256-cycle bound with a model at the budget edge is measured in ``tree_latency`` (225 cycles). The top-level tests load budget-edge models only to check the loader, so the worst case with three beats in flight has not run through the whole block.
 
 Checks not run
 --------------
