@@ -32,8 +32,8 @@ Missed targets and weaknesses
      - The target is one tick from 30 to 240 bpm. For one complex shape the latency is fixed to within a tick, but across shapes it spreads by up to 5.3 ms (34.4 to 39.6 ms through the whole signal path, ``signal_model_rsync``), because the 40 Hz conditioning low-pass is not linear phase and delays a narrow complex more than a wide one. Meeting the target needs a delay-equalized low-pass in the conditioning engine. The tests ``signal_model_rsync``, ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120`` and ``top_rsync_240`` measure it and fail on the jitter alone.
    * - QRS detection in heavy muscle noise
      - A record with 0.1 mV white noise and 0.4 mV muscle bursts, twice the noise of the noisiest listed record, gave 99.3 % sensitivity and 89.6 % positive predictivity, with the false detections inside the bursts. The 99.5 % figures hold up to the noise of the listed records.
-   * - QRS detection of a clean 30 bpm record with no start-up transient
-     - Started at tick 0 with no filter ringing and no beat in the learning ticks after the first 384, the detector model picks a T wave by search-back at about tick 2,570, which counts as a false detection. Found with the detector model outside the test list.
+   * - T wave detected after a quiet learning period
+     - When the learning ticks hold no QRS complex (a clean record at 30 bpm from reset), the levels are learned from a T wave, and the first T wave after the first detected beat can itself be detected. ``top_rsync_30`` shows one such false fiducial (tick 2,640, 438 ticks after the beat at 2,202), and the detector model picks a T wave by search-back at about tick 2,570 in a clean record started at tick 0. Later beats raise the signal level and stop it.
 
 Coverage gaps
 -------------
