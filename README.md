@@ -67,8 +67,10 @@ make lint test elab mutants
   (`rtl/rbl_sim.f`); every waiver in `rtl/lint.vlt` carries its reason.
 - `make test` builds every testbench with Verilator (assertions on, random
   initial state) and runs every test listed in `dv/lists/*.txt` on fixed
-  seeds. A test named in `dv/known_failures.txt` is listed in the known
-  issues and is reported without failing the run.
+  seeds, in parallel. A test named in `dv/known_failures.txt` is listed in
+  the known issues and is reported without failing the run. The top-level
+  tests simulate about one second of ECG per minute, so the whole run takes
+  about 20 minutes on 8 cores.
 - `make elab` reads the whole design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make mutants` applies each deliberate test bug of `dv/mutants.tsv` to a
@@ -79,16 +81,16 @@ which `.ci/run` installs into `build/venv`.
 
 ## Measured results
 
-Every figure below was measured by `make test`, in the test named.
+Every figure below was measured by `make test` in the test named, except where the row says otherwise.
 
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Conditioned sample error against a double-precision model | 2 LSB | 0.5 LSB, every setting, 1-LSB step into 0.05 Hz included | `cond_*` |
-| QRS sensitivity and positive predictivity | 99.5 % each | 100 % and 100 % over 2,984 beats | `qrs_stats_*` and the other `qrs_*` tests |
-| R-sync latency from the R apex at the modulator input | under 50 ms | 35.7 to 39.5 ms | `top_rsync_60`, `top_rsync_120`, `top_rsync_240` |
+| QRS sensitivity and positive predictivity | 99.5 % each | 100 % and 100 % over 2,997 beats of the listed records | `qrs_stats_*` and the other `qrs_*` tests |
+| R-sync latency from the R apex at the modulator input | under 50 ms | 35.7 to 39.5 ms at 30 to 240 bpm | `top_rsync_30`, `top_rsync_60`, `top_rsync_120`, `top_rsync_240` |
 | R-sync jitter | one tick | 3.4 to 3.8 ms across narrow and wide beats (missed, see the known issues) | `top_rsync_*`, `signal_model_rsync` |
 | Verdict after the beat's last feature | 256 cycles | at most 225 cycles at the loader's budget edge, at most 30 cycles in top-level traffic | `tree_latency`, `top_*` |
-| Decimator delay | 9 ms | 8.81 ms | `decimator_sine` |
+| Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
 
 ## Repository
