@@ -78,16 +78,17 @@ run_one() {
   cp -r rtl dv scripts Makefile "$copy/"
 
   # Find the drawn line by its text, nearest to where it was drawn
-  found=$(awk -v old="$old" -v n="$line" '
+  # Pass the texts through the environment, because awk -v would expand backslashes
+  found=$(OLD="$old" awk -v n="$line" '
     { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
-    text == old { d = NR - n; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    text == ENVIRON["OLD"] { d = NR - n; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
     END { print best }' "$file")
   if [[ -z "$found" ]]; then
     echo "$id line-gone"
     return
   fi
-  awk -v n="$found" -v new="$new" \
-    'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
+  NEW="$new" awk -v n="$found" \
+    'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$file" > "$copy/$file"
   grep -h "^$test[[:space:]]*|" dv/lists/*.txt > "$copy/mutant.txt"
   if (cd "$copy" && BUILD=build bash scripts/run_tests.sh mutant.txt > run.log 2>&1); then
