@@ -37,7 +37,7 @@ are written while there is room and dropped after that.
 Beat record
 -----------
 
-Eight words.
+Nine words.
 
 .. list-table::
    :header-rows: 1
@@ -52,8 +52,8 @@ Eight words.
      - 23:16
      - record type, 1
    * - 0
-     - 28:24
-     - flags: [24] search-back, [25] late, [26] pacer, [27] no model, [28] pause (post-RR timed out)
+     - 29:24
+     - flags: [24] search-back, [25] late, [26] pacer, [27] no model, [28] pause (post-RR timed out), [29] settling after a mains setting change
    * - 1
      - 31:0
      - fiducial tick [31:0]
@@ -81,6 +81,9 @@ Eight words.
    * - 7
      - 15:0, 31:16
      - post-RR in ticks, local-average RR in ticks
+   * - 8
+     - 31:0
+     - sub-tick position of the R apex in clock cycles after the fiducial tick, signed, -4096 to 4095
 
 Event record
 ------------

@@ -124,13 +124,38 @@ package rbl_pkg;
     quality_t [NumLeads-1:0] quality;
   } tick_bus_t;
 
+  // Sub-tick R apex position in clock cycles, -4096..4095 around the fiducial tick
+  localparam int unsigned FractionWidth = 13;
+  typedef logic signed [FractionWidth-1:0] fraction_t;
+
   // Detector to beat tracker
   typedef struct packed {
     tick_t tick;
+    fraction_t fraction;
     logic search_back;
     logic late;
     logic pacer;
+    logic settling;
   } fiducial_t;
+
+  // Pacer detector to detector: inclusive tick range of one blanking window
+  typedef struct packed {
+    tick_t first;
+    tick_t last;
+  } blank_window_t;
+
+  // Blanking window in the conditioned tick bus and in the timing branch
+  typedef struct packed {
+    blank_window_t energy;
+    blank_window_t timing;
+  } blank_t;
+
+  // Pacer detector to rhythm unit, one per detected pulse
+  typedef struct packed {
+    tick_t tick;
+    logic [3:0] phase;
+    logic [NumLeads-1:0] leads;
+  } pacer_mark_t;
 
   // Beat tracker to tree engine
   typedef struct packed {
@@ -166,9 +191,11 @@ package rbl_pkg;
     logic [15:0] post_rr;
     logic [15:0] average_rr;
     quality_t [NumLeads-1:0] quality;
+    fraction_t fraction;
     logic search_back;
     logic late;
     logic pacer;
+    logic settling;
     logic no_model;
     logic pause;
   } beat_t;
@@ -252,7 +279,7 @@ package rbl_pkg;
   } load_reason_e;
 
   // Record sizes in 32-bit words
-  localparam int unsigned BeatRecordWords = 8;
+  localparam int unsigned BeatRecordWords = 9;
   localparam int unsigned EventRecordWords = 4;
   localparam int unsigned SnippetRecordWords = 4 + (NumLeads * 256) / 2;
 

@@ -88,7 +88,8 @@ module rbl_record_writer
                                                                   logic [15:0] sequence_number);
     logic [BeatRecordWords-1:0][31:0] words;
     words[0] = {
-      3'b000,
+      2'b00,
+      beat.settling,
       beat.pause,
       beat.no_model,
       beat.pacer,
@@ -104,6 +105,7 @@ module rbl_record_writer
     words[5] = {beat.margin, beat.score[4]};
     words[6] = {beat.pre_rr, beat.version};
     words[7] = {beat.average_rr, beat.post_rr};
+    words[8] = 32'(beat.fraction);
     return words;
   endfunction
 

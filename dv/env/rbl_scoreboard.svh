@@ -265,7 +265,7 @@ class rbl_scoreboard;
 
   function void check_beat(beat_t got);
     beat_t expected;
-    bit [31:0] words[8];
+    bit [31:0] words[BeatRecordWords];
     rbl_ring_model::record_t record;
     beats++;
     if (beat.age.size() == 0) begin
@@ -302,7 +302,7 @@ class rbl_scoreboard;
       else record = model.written.pop_front();
       if (record.index != model.head)
         fail("ring", $sformatf("%s record %0d published at index %0d, expected %0d", model.name, record.sequence_number, model.head, record.index));
-      for (int word = 0; word < model.record_words && word < 8; word++) begin
+      for (int word = 0; word < model.record_words && word < BeatRecordWords; word++) begin
         bit [31:0] got = memory.read_word(model.address_of(model.head, word));
         if (got != record.words[word])
           fail("record", $sformatf("%s index %0d word %0d at 0x%08x: expected 0x%08x, got 0x%08x", model.name,

@@ -5,7 +5,7 @@ class rbl_ring_model;
   typedef struct {
     int unsigned index;
     int unsigned sequence_number;
-    bit [31:0] words[8];
+    bit [31:0] words[BeatRecordWords];
   } record_t;
 
   string name;
@@ -57,7 +57,7 @@ class rbl_ring_model;
   endfunction
 
   // Offer a record; every record takes a sequence_number number, dropped or not
-  function bit offer(bit [31:0] words[8], output record_t record);
+  function bit offer(bit [31:0] words[BeatRecordWords], output record_t record);
     record.sequence_number = sequence_number;
     record.words = words;
     record.words[0][15:0] = sequence_number[15:0];
@@ -78,8 +78,8 @@ class rbl_ring_model;
   endfunction
 
   // Words of a beat record
-  static function void beat_words(beat_t beat, output bit [31:0] words[8]);
-    words[0] = {3'b0, beat.pause, beat.no_model, beat.pacer, beat.late, beat.search_back, 8'd1, 16'd0};
+  static function void beat_words(beat_t beat, output bit [31:0] words[BeatRecordWords]);
+    words[0] = {2'b0, beat.settling, beat.pause, beat.no_model, beat.pacer, beat.late, beat.search_back, 8'd1, 16'd0};
     words[1] = beat.tick[31:0];
     words[2] = {beat.quality, 1'b0, beat.class_id, beat.tick[47:32]};
     words[3] = {beat.score[1], beat.score[0]};
@@ -87,6 +87,7 @@ class rbl_ring_model;
     words[5] = {beat.margin, beat.score[4]};
     words[6] = {beat.pre_rr, beat.version};
     words[7] = {beat.average_rr, beat.post_rr};
+    words[8] = 32'(beat.fraction);
   endfunction
 
 endclass

@@ -559,7 +559,7 @@ module tb_beat_model;
     rbl_ring_model ring;
     rbl_ring_model::record_t record;
     beat_t beat;
-    bit [31:0] words[8];
+    bit [31:0] words[BeatRecordWords];
     int unsigned accepted = 0;
 
     beat = '0;
