@@ -758,6 +758,8 @@ module rbl_beat_tracker
         beat_q.search_back <= fiducial_q[release_slot].search_back;
         beat_q.late <= fiducial_q[release_slot].late;
         beat_q.pacer <= fiducial_q[release_slot].pacer;
+        beat_q.settling <= fiducial_q[release_slot].settling;
+        beat_q.fraction <= fiducial_q[release_slot].fraction;
         beat_q.no_model <= verdict_q[release_slot].no_model;
         beat_q.pause <= pause_flag_q[release_slot];
       end
