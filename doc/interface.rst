@@ -354,6 +354,76 @@ Register map
      - RW
      - ``Cfg.WriteBursts``
      - [3:0] write bursts outstanding at most, clamped to 1..``Cfg.WriteBursts``
+   * - 0x180
+     - ``PACER_CTRL``
+     - RW
+     - 1
+     - [0] ``ENABLE`` of the pacer detector
+   * - 0x184
+     - ``PACER_SLOPE``
+     - RW
+     - see the pacer detector page
+     - [15:0] slope threshold on the first difference of the 16 kHz CIC output
+   * - 0x188
+     - ``PACER_WIDTH``
+     - RW
+     - see the pacer detector page
+     - [7:0] shortest and [15:8] longest pulse in 16 kHz samples
+   * - 0x18C
+     - ``PACER_BLANK``
+     - RW
+     - see the pacer detector page
+     - [7:0] blanking length in ticks
+   * - 0x190
+     - ``PACER_COUNT``
+     - RO
+     - 0
+     - pacer pulses detected, wraps
+   * - 0x1A0
+     - ``EVENT_ENABLE``
+     - RW
+     - see the rhythm page
+     - bit k-1 enables event kind k (1 heart rate, 2 pause, 3 ventricular run, 4 bigeminy, 5 pacer)
+   * - 0x1A4
+     - ``HEART_RATE_INTERVAL``
+     - RW
+     - see the rhythm page
+     - [7:0] beats between heart-rate events
+   * - 0x1A8
+     - ``RUN_LENGTH``
+     - RW
+     - see the rhythm page
+     - [7:0] ventricular beats that make a run
+   * - 0x1AC
+     - ``BIGEMINY_LENGTH``
+     - RW
+     - see the rhythm page
+     - [7:0] alternating beats that make bigeminy
+   * - 0x1B0
+     - ``HEART_RATE``
+     - RO
+     - 0
+     - [15:0] current heart rate, format in the rhythm page
+   * - 0x1B4
+     - ``EVENT_DROPS``
+     - RO
+     - 0
+     - [15:0] events dropped in the rhythm unit, saturating
+   * - 0x1C0
+     - ``SNIPPET_POLICY``
+     - RW
+     - 0
+     - [4:0] class mask, [15:8] every Nth beat (0 off)
+   * - 0x1C4
+     - ``SNIPPET_REQUEST``
+     - WO
+     - 0
+     - [0] write 1 to take a snippet of the next beat record
+   * - 0x1C8
+     - ``SNIPPET_TRUNCATED``
+     - RO
+     - 0
+     - [15:0] snippets overtaken by the history, saturating
 
 Clamped fields read back the clamped value.
 

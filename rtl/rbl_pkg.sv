@@ -77,6 +77,19 @@ package rbl_pkg;
   localparam int unsigned DetailDelay[1:5] = '{1, 4, 10, 22, 46};
   localparam int unsigned ApproxDelay5 = 62;
 
+  // Rhythm unit registers, resets and clamps
+  localparam logic [4:0] RhythmEnableReset = 5'h1F;
+  localparam logic [7:0] RhythmIntervalReset = 8'd60;
+  localparam logic [7:0] RhythmRunLengthReset = 8'd3;
+  localparam logic [7:0] RhythmBigeminyLengthReset = 8'd6;
+  localparam int unsigned RhythmIntervalMin = 1;
+  localparam int unsigned RhythmRunLengthMin = 2;
+  localparam int unsigned RhythmBigeminyLengthMin = 4;
+  localparam int unsigned RhythmEventSpacing = 8;
+
+  // Quality flags that make a beat poor quality for the rhythm unit (lead-off, saturation)
+  localparam logic [3:0] RhythmPoorQuality = 4'b0011;
+
   typedef logic [TickWidth-1:0] tick_t;
   typedef logic signed [SampleWidth-1:0] sample_t;
   typedef logic signed [BeatSampleWidth-1:0] beat_sample_t;
@@ -209,6 +222,8 @@ package rbl_pkg;
     EventPacer = 8'd5
   } event_kind_e;
 
+  localparam int unsigned NumEventKinds = 5;
+
   typedef struct packed {
     event_kind_e kind;
     tick_t tick;
@@ -281,7 +296,11 @@ package rbl_pkg;
   // Record sizes in 32-bit words
   localparam int unsigned BeatRecordWords = 9;
   localparam int unsigned EventRecordWords = 4;
-  localparam int unsigned SnippetRecordWords = 4 + (NumLeads * 256) / 2;
+  localparam int unsigned SnippetHeaderWords = 4;
+  localparam int unsigned SnippetSamples = 256;
+  localparam int unsigned SnippetSampleWords = (NumLeads * SnippetSamples) / 2;
+  localparam int unsigned SnippetRecordWords = SnippetHeaderWords + SnippetSampleWords + 1;
+  localparam int unsigned SnippetFifoDepth = 32;
 
   // Interrupt bits
   typedef enum int unsigned {
@@ -332,6 +351,18 @@ package rbl_pkg;
     logic [NumRings-1:0] ring_failed_clear;
     logic [NumRings-1:0] ring_error_clear;
     logic [3:0] write_bursts;
+    logic pacer_enable;
+    logic [15:0] pacer_slope;
+    logic [7:0] pacer_width_min;
+    logic [7:0] pacer_width_max;
+    logic [7:0] pacer_blank;
+    logic [NumEventKinds-1:0] event_enable;
+    logic [7:0] heart_rate_interval;
+    logic [7:0] run_length;
+    logic [7:0] bigeminy_length;
+    logic [NumClasses-1:0] snippet_class_mask;
+    logic [7:0] snippet_every;
+    logic snippet_request;
   } reg2hw_t;
 
   // Unit status to registers
@@ -357,6 +388,10 @@ package rbl_pkg;
     logic [NumRings-1:0] ring_error_valid;
     logic [NumRings-1:0][RingIndexWidth-1:0] ring_error_index;
     logic [IrqWidth-1:0] irq_event;
+    logic [31:0] pacer_count;
+    logic [15:0] heart_rate;
+    logic [15:0] event_drop_count;
+    logic [15:0] snippet_truncated_count;
   } hw2reg_t;
 
   // APB4 completer

@@ -56,6 +56,20 @@ module rbl_regs
   localparam addr_t AddrModelStatus = 12'h0C8;
   localparam addr_t AddrModelPending = 12'h0CC;
   localparam addr_t AddrWriteBursts = 12'h160;
+  localparam addr_t AddrPacerCtrl = 12'h180;
+  localparam addr_t AddrPacerSlope = 12'h184;
+  localparam addr_t AddrPacerWidth = 12'h188;
+  localparam addr_t AddrPacerBlank = 12'h18C;
+  localparam addr_t AddrPacerCount = 12'h190;
+  localparam addr_t AddrEventEnable = 12'h1A0;
+  localparam addr_t AddrHeartRateInterval = 12'h1A4;
+  localparam addr_t AddrRunLength = 12'h1A8;
+  localparam addr_t AddrBigeminyLength = 12'h1AC;
+  localparam addr_t AddrHeartRate = 12'h1B0;
+  localparam addr_t AddrEventDrops = 12'h1B4;
+  localparam addr_t AddrSnippetPolicy = 12'h1C0;
+  localparam addr_t AddrSnippetRequest = 12'h1C4;
+  localparam addr_t AddrSnippetTruncated = 12'h1C8;
 
   // Ring register block, 0x100 + 0x20 per ring
   localparam logic [3:0] RingPage = 4'h1;
@@ -87,6 +101,15 @@ module rbl_regs
 
   localparam logic [23:0] FlatThresholdReset = 24'h00_2000;
   localparam logic [31:0] NoiseThresholdReset = 32'h0006_0000;
+  localparam logic PacerEnableReset = 1'b1;
+  localparam logic [15:0] PacerSlopeReset = 16'd256;
+  localparam logic [7:0] PacerWidthMinReset = 8'd1;
+  localparam logic [7:0] PacerWidthMaxReset = 8'd40;
+  localparam logic [7:0] PacerBlankReset = 8'd40;
+  localparam logic [NumEventKinds-1:0] EventEnableReset = '1;
+  localparam logic [7:0] HeartRateIntervalReset = 8'd16;
+  localparam logic [7:0] RunLengthReset = 8'd3;
+  localparam logic [7:0] BigeminyLengthReset = 8'd6;
 
   typedef enum logic [1:0] {
     SoftIdle,
@@ -160,6 +183,18 @@ module rbl_regs
   logic [31:2] model_address_q;
   logic model_load_q;
   logic [WriteBurstsWidth-1:0] write_bursts_q;
+  logic pacer_enable_q;
+  logic [15:0] pacer_slope_q;
+  logic [7:0] pacer_width_min_q;
+  logic [7:0] pacer_width_max_q;
+  logic [7:0] pacer_blank_q;
+  logic [NumEventKinds-1:0] event_enable_q;
+  logic [7:0] heart_rate_interval_q;
+  logic [7:0] run_length_q;
+  logic [7:0] bigeminy_length_q;
+  logic [NumClasses-1:0] snippet_class_mask_q;
+  logic [7:0] snippet_every_q;
+  logic snippet_request_q;
 
   logic [NumRings-1:0] ring_enable_q;
   logic [NumRings-1:0][31:2] ring_base_q;
@@ -322,6 +357,53 @@ module rbl_regs
       AddrWriteBursts: begin
         read_data[WriteBurstsWidth-1:0] = write_bursts_q;
       end
+      AddrPacerCtrl: begin
+        read_data[0] = pacer_enable_q;
+      end
+      AddrPacerSlope: begin
+        read_data[15:0] = pacer_slope_q;
+      end
+      AddrPacerWidth: begin
+        read_data[7:0]  = pacer_width_min_q;
+        read_data[15:8] = pacer_width_max_q;
+      end
+      AddrPacerBlank: begin
+        read_data[7:0] = pacer_blank_q;
+      end
+      AddrPacerCount: begin
+        read_data = hw2reg_i.pacer_count;
+        writable  = 1'b0;
+      end
+      AddrEventEnable: begin
+        read_data[NumEventKinds-1:0] = event_enable_q;
+      end
+      AddrHeartRateInterval: begin
+        read_data[7:0] = heart_rate_interval_q;
+      end
+      AddrRunLength: begin
+        read_data[7:0] = run_length_q;
+      end
+      AddrBigeminyLength: begin
+        read_data[7:0] = bigeminy_length_q;
+      end
+      AddrHeartRate: begin
+        read_data[15:0] = hw2reg_i.heart_rate;
+        writable = 1'b0;
+      end
+      AddrEventDrops: begin
+        read_data[15:0] = hw2reg_i.event_drop_count;
+        writable = 1'b0;
+      end
+      AddrSnippetPolicy: begin
+        read_data[NumClasses-1:0] = snippet_class_mask_q;
+        read_data[15:8] = snippet_every_q;
+      end
+      AddrSnippetRequest: begin
+      end
+      AddrSnippetTruncated: begin
+        read_data[15:0] = hw2reg_i.snippet_truncated_count;
+        writable = 1'b0;
+      end
       default: begin
         mapped = ring_hit;
         if (ring_hit) begin
@@ -467,6 +549,17 @@ module rbl_regs
       pre_fiducial_q <= PreFiducialReset;
       model_address_q <= '0;
       write_bursts_q <= WriteBurstsReset;
+      pacer_enable_q <= PacerEnableReset;
+      pacer_slope_q <= PacerSlopeReset;
+      pacer_width_min_q <= PacerWidthMinReset;
+      pacer_width_max_q <= PacerWidthMaxReset;
+      pacer_blank_q <= PacerBlankReset;
+      event_enable_q <= EventEnableReset;
+      heart_rate_interval_q <= HeartRateIntervalReset;
+      run_length_q <= RunLengthReset;
+      bigeminy_length_q <= BigeminyLengthReset;
+      snippet_class_mask_q <= '0;
+      snippet_every_q <= '0;
     end else if (write_ok) begin
       unique case (address)
         AddrCtrl: run_q <= write_data[0];
@@ -498,6 +591,21 @@ module rbl_regs
         AddrWriteBursts: begin
           write_bursts_q <= 4'(clamp(32'(write_data[3:0]), 1, Cfg.WriteBursts));
         end
+        AddrPacerCtrl: pacer_enable_q <= write_data[0];
+        AddrPacerSlope: pacer_slope_q <= write_data[15:0];
+        AddrPacerWidth: begin
+          pacer_width_min_q <= write_data[7:0];
+          pacer_width_max_q <= write_data[15:8];
+        end
+        AddrPacerBlank: pacer_blank_q <= write_data[7:0];
+        AddrEventEnable: event_enable_q <= write_data[NumEventKinds-1:0];
+        AddrHeartRateInterval: heart_rate_interval_q <= write_data[7:0];
+        AddrRunLength: run_length_q <= write_data[7:0];
+        AddrBigeminyLength: bigeminy_length_q <= write_data[7:0];
+        AddrSnippetPolicy: begin
+          snippet_class_mask_q <= write_data[NumClasses-1:0];
+          snippet_every_q <= write_data[15:8];
+        end
         default: ;
       endcase
     end
@@ -510,11 +618,13 @@ module rbl_regs
       cond_coef_write_q <= 1'b0;
       cond_commit_q <= 1'b0;
       model_load_q <= 1'b0;
+      snippet_request_q <= 1'b0;
     end else begin
       cond_select_write_q <= write_ok && (address == AddrCondSelect);
       cond_coef_write_q <= write_ok && (address == AddrCondCoefData);
       cond_commit_q <= write_ok && (address == AddrCondCommit) && write_data[0];
       model_load_q <= write_ok && (address == AddrModelLoad) && write_data[0];
+      snippet_request_q <= write_ok && (address == AddrSnippetRequest) && write_data[0];
     end
   end
 
@@ -592,6 +702,18 @@ module rbl_regs
     reg2hw_o.ring_failed_clear = ring_failed_clear_q;
     reg2hw_o.ring_error_clear = ring_error_clear_q;
     reg2hw_o.write_bursts = write_bursts_q;
+    reg2hw_o.pacer_enable = pacer_enable_q;
+    reg2hw_o.pacer_slope = pacer_slope_q;
+    reg2hw_o.pacer_width_min = pacer_width_min_q;
+    reg2hw_o.pacer_width_max = pacer_width_max_q;
+    reg2hw_o.pacer_blank = pacer_blank_q;
+    reg2hw_o.event_enable = event_enable_q;
+    reg2hw_o.heart_rate_interval = heart_rate_interval_q;
+    reg2hw_o.run_length = run_length_q;
+    reg2hw_o.bigeminy_length = bigeminy_length_q;
+    reg2hw_o.snippet_class_mask = snippet_class_mask_q;
+    reg2hw_o.snippet_every = snippet_every_q;
+    reg2hw_o.snippet_request = snippet_request_q;
   end
 
   // Assertions
@@ -631,7 +753,8 @@ module rbl_regs
 
   a_pulses_single_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cond_commit_q |=> !cond_commit_q) and (model_load_q |=> !model_load_q));
+    (cond_commit_q |=> !cond_commit_q) and (model_load_q |=> !model_load_q)
+    and (snippet_request_q |=> !snippet_request_q));
 
   a_timebase_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timebase_q == $past(

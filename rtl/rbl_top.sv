@@ -374,6 +374,27 @@ module rbl_top
     axi_req_o.r_ready = read_req.r_ready;
   end
 
+  // Units not yet wired
+  logic unused_new_fields;
+  assign unused_new_fields = ^{
+    reg2hw.pacer_enable,
+    reg2hw.pacer_slope,
+    reg2hw.pacer_width_min,
+    reg2hw.pacer_width_max,
+    reg2hw.pacer_blank,
+    reg2hw.event_enable,
+    reg2hw.heart_rate_interval,
+    reg2hw.run_length,
+    reg2hw.bigeminy_length,
+    reg2hw.snippet_class_mask,
+    reg2hw.snippet_every,
+    reg2hw.snippet_request
+  };
+  assign hw2reg.pacer_count = '0;
+  assign hw2reg.heart_rate = '0;
+  assign hw2reg.event_drop_count = '0;
+  assign hw2reg.snippet_truncated_count = '0;
+
   // Status and interrupt sources
   assign hw2reg.drained = loader_drained & writer_drained;
   assign hw2reg.quality = tick.quality;

@@ -36,6 +36,20 @@
 #define RBL_MODEL_STATUS          0x0C8u
 #define RBL_MODEL_PENDING         0x0CCu
 #define RBL_WRITE_BURSTS          0x160u
+#define RBL_PACER_CTRL            0x180u
+#define RBL_PACER_SLOPE           0x184u
+#define RBL_PACER_WIDTH           0x188u
+#define RBL_PACER_BLANK           0x18Cu
+#define RBL_PACER_COUNT           0x190u
+#define RBL_EVENT_ENABLE          0x1A0u
+#define RBL_HEART_RATE_INTERVAL   0x1A4u
+#define RBL_RUN_LENGTH            0x1A8u
+#define RBL_BIGEMINY_LENGTH       0x1ACu
+#define RBL_HEART_RATE            0x1B0u
+#define RBL_EVENT_DROPS           0x1B4u
+#define RBL_SNIPPET_POLICY        0x1C0u
+#define RBL_SNIPPET_REQUEST       0x1C4u
+#define RBL_SNIPPET_TRUNCATED     0x1C8u
 
 /* Ring registers, ring r = 0 beats, 1 events, 2 snippets */
 #define RBL_RING_COUNT            3u
@@ -67,6 +81,14 @@
 #define RBL_LEAD_ENABLE_RESET         0x7u
 #define RBL_PRE_FIDUCIAL_RESET        96u
 #define RBL_WRITE_BURSTS_RESET        4u
+#define RBL_PACER_CTRL_RESET          1u
+#define RBL_PACER_SLOPE_RESET         256u
+#define RBL_PACER_WIDTH_RESET         0x2801u
+#define RBL_PACER_BLANK_RESET         40u
+#define RBL_EVENT_ENABLE_RESET        0x1Fu
+#define RBL_HEART_RATE_INTERVAL_RESET 16u
+#define RBL_RUN_LENGTH_RESET          3u
+#define RBL_BIGEMINY_LENGTH_RESET     6u
 
 /* Clamp limits */
 #define RBL_RSYNC_DELAY_MIN       24u
@@ -158,6 +180,36 @@
 /* WRITE_BURSTS */
 #define RBL_WRITE_BURSTS_MASK         0x0000000Fu
 
+/* Pacer detector */
+#define RBL_PACER_CTRL_ENABLE_MASK        0x00000001u
+#define RBL_PACER_SLOPE_MASK              0x0000FFFFu
+#define RBL_PACER_WIDTH_MIN_SHIFT         0u
+#define RBL_PACER_WIDTH_MIN_MASK          0x000000FFu
+#define RBL_PACER_WIDTH_MAX_SHIFT         8u
+#define RBL_PACER_WIDTH_MAX_MASK          0x0000FF00u
+#define RBL_PACER_BLANK_MASK              0x000000FFu
+
+/* Rhythm events, bit k-1 of EVENT_ENABLE enables event kind k */
+#define RBL_EVENT_KIND_HEART_RATE         1u
+#define RBL_EVENT_KIND_PAUSE              2u
+#define RBL_EVENT_KIND_VENTRICULAR_RUN    3u
+#define RBL_EVENT_KIND_BIGEMINY           4u
+#define RBL_EVENT_KIND_PACER              5u
+#define RBL_EVENT_ENABLE_MASK             0x0000001Fu
+#define RBL_HEART_RATE_INTERVAL_MASK      0x000000FFu
+#define RBL_RUN_LENGTH_MASK               0x000000FFu
+#define RBL_BIGEMINY_LENGTH_MASK          0x000000FFu
+#define RBL_HEART_RATE_MASK               0x0000FFFFu
+#define RBL_EVENT_DROPS_MASK              0x0000FFFFu
+
+/* Snippets */
+#define RBL_SNIPPET_POLICY_CLASS_SHIFT    0u
+#define RBL_SNIPPET_POLICY_CLASS_MASK     0x0000001Fu
+#define RBL_SNIPPET_POLICY_EVERY_SHIFT    8u
+#define RBL_SNIPPET_POLICY_EVERY_MASK     0x0000FF00u
+#define RBL_SNIPPET_REQUEST_MASK          0x00000001u
+#define RBL_SNIPPET_TRUNCATED_MASK        0x0000FFFFu
+
 /* Interrupt bits of IRQ_STATUS and IRQ_ENABLE */
 #define RBL_IRQ_BEAT_RECORD       0u
 #define RBL_IRQ_EVENT_RECORD      1u
@@ -189,7 +241,7 @@
 #define RBL_LOAD_ABORTED          12u
 
 /* Record sizes in bytes and record types */
-#define RBL_BEAT_RECORD_BYTES     32u
+#define RBL_BEAT_RECORD_BYTES     36u
 #define RBL_EVENT_RECORD_BYTES    16u
 #define RBL_SNIPPET_RECORD_BYTES  1552u
 #define RBL_RECORD_TYPE_BEAT      1u

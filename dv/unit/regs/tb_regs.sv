@@ -128,6 +128,20 @@ module tb_regs;
     end
     add("WRITE_BURSTS", 12'h160, AccessRw, DefaultCfg.WriteBursts, 32'hF, 1,
         DefaultCfg.WriteBursts);
+    add("PACER_CTRL", 12'h180, AccessRw, 1, 32'h1);
+    add("PACER_SLOPE", 12'h184, AccessRw, 256, 32'hFFFF);
+    add("PACER_WIDTH", 12'h188, AccessRw, 32'h2801, 32'hFFFF);
+    add("PACER_BLANK", 12'h18C, AccessRw, 40, 32'hFF);
+    add("PACER_COUNT", 12'h190, AccessRo, 0, 32'h0);
+    add("EVENT_ENABLE", 12'h1A0, AccessRw, 32'h1F, 32'h1F);
+    add("HEART_RATE_INTERVAL", 12'h1A4, AccessRw, 16, 32'hFF);
+    add("RUN_LENGTH", 12'h1A8, AccessRw, 3, 32'hFF);
+    add("BIGEMINY_LENGTH", 12'h1AC, AccessRw, 6, 32'hFF);
+    add("HEART_RATE", 12'h1B0, AccessRo, 0, 32'h0);
+    add("EVENT_DROPS", 12'h1B4, AccessRo, 0, 32'h0);
+    add("SNIPPET_POLICY", 12'h1C0, AccessRw, 0, 32'hFF1F);
+    add("SNIPPET_REQUEST", 12'h1C4, AccessWo, 0, 32'h0);
+    add("SNIPPET_TRUNCATED", 12'h1C8, AccessRo, 0, 32'h0);
   endfunction
 
   function automatic int find(logic [11:0] offset);
