@@ -388,17 +388,17 @@ Register map
      - ``HEART_RATE_INTERVAL``
      - RW
      - see the rhythm page
-     - [7:0] beats between heart-rate events
+     - [7:0] beats between heart-rate events, clamped to at least 1
    * - 0x1A8
      - ``RUN_LENGTH``
      - RW
      - see the rhythm page
-     - [7:0] ventricular beats that make a run
+     - [7:0] ventricular beats that make a run, clamped to at least 2
    * - 0x1AC
      - ``BIGEMINY_LENGTH``
      - RW
      - see the rhythm page
-     - [7:0] alternating beats that make bigeminy
+     - [7:0] alternating beats that make bigeminy, clamped to at least 4
    * - 0x1B0
      - ``HEART_RATE``
      - RO

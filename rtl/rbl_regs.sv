@@ -106,10 +106,6 @@ module rbl_regs
   localparam logic [7:0] PacerWidthMinReset = 8'd1;
   localparam logic [7:0] PacerWidthMaxReset = 8'd40;
   localparam logic [7:0] PacerBlankReset = 8'd40;
-  localparam logic [NumEventKinds-1:0] EventEnableReset = '1;
-  localparam logic [7:0] HeartRateIntervalReset = 8'd16;
-  localparam logic [7:0] RunLengthReset = 8'd3;
-  localparam logic [7:0] BigeminyLengthReset = 8'd6;
 
   typedef enum logic [1:0] {
     SoftIdle,
@@ -554,10 +550,10 @@ module rbl_regs
       pacer_width_min_q <= PacerWidthMinReset;
       pacer_width_max_q <= PacerWidthMaxReset;
       pacer_blank_q <= PacerBlankReset;
-      event_enable_q <= EventEnableReset;
-      heart_rate_interval_q <= HeartRateIntervalReset;
-      run_length_q <= RunLengthReset;
-      bigeminy_length_q <= BigeminyLengthReset;
+      event_enable_q <= RhythmEnableReset;
+      heart_rate_interval_q <= RhythmIntervalReset;
+      run_length_q <= RhythmRunLengthReset;
+      bigeminy_length_q <= RhythmBigeminyLengthReset;
       snippet_class_mask_q <= '0;
       snippet_every_q <= '0;
     end else if (write_ok) begin
@@ -599,9 +595,15 @@ module rbl_regs
         end
         AddrPacerBlank: pacer_blank_q <= write_data[7:0];
         AddrEventEnable: event_enable_q <= write_data[NumEventKinds-1:0];
-        AddrHeartRateInterval: heart_rate_interval_q <= write_data[7:0];
-        AddrRunLength: run_length_q <= write_data[7:0];
-        AddrBigeminyLength: bigeminy_length_q <= write_data[7:0];
+        AddrHeartRateInterval: begin
+          heart_rate_interval_q <= 8'(clamp(32'(write_data[7:0]), RhythmIntervalMin, 255));
+        end
+        AddrRunLength: begin
+          run_length_q <= 8'(clamp(32'(write_data[7:0]), RhythmRunLengthMin, 255));
+        end
+        AddrBigeminyLength: begin
+          bigeminy_length_q <= 8'(clamp(32'(write_data[7:0]), RhythmBigeminyLengthMin, 255));
+        end
         AddrSnippetPolicy: begin
           snippet_class_mask_q <= write_data[NumClasses-1:0];
           snippet_every_q <= write_data[15:8];

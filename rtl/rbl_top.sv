@@ -69,6 +69,10 @@ module rbl_top
   verdict_t verdict;
   logic beat_valid;
   beat_t beat;
+  logic pacer_mark_valid;
+  pacer_mark_t pacer_mark;
+  logic event_valid;
+  event_t event_record;
   logic slot_overflow;
 
   logic desc_bank;
@@ -331,6 +335,27 @@ module rbl_top
     .node_data_o        (node_data)
   );
 
+  // Rhythm events
+  rbl_rhythm #(
+    .Cfg(Cfg)
+  ) u_rhythm (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .clear_i              (reg2hw.clear),
+    .beat_valid_i         (beat_valid),
+    .beat_i               (beat),
+    .mark_valid_i         (pacer_mark_valid),
+    .mark_i               (pacer_mark),
+    .event_enable_i       (reg2hw.event_enable),
+    .heart_rate_interval_i(reg2hw.heart_rate_interval),
+    .run_length_i         (reg2hw.run_length),
+    .bigeminy_length_i    (reg2hw.bigeminy_length),
+    .event_valid_o        (event_valid),
+    .event_o              (event_record),
+    .heart_rate_o         (hw2reg.heart_rate),
+    .drop_count_o         (hw2reg.event_drop_count)
+  );
+
   // Records
   rbl_record_writer #(
     .Cfg      (Cfg),
@@ -344,8 +369,8 @@ module rbl_top
     .drained_o        (writer_drained),
     .beat_valid_i     (beat_valid),
     .beat_i           (beat),
-    .event_valid_i    (1'b0),
-    .event_i          ('0),
+    .event_valid_i    (event_valid),
+    .event_i          (event_record),
     .ring_enable_i    (reg2hw.ring_enable),
     .ring_base_i      (reg2hw.ring_base),
     .ring_size_i      (reg2hw.ring_size),
@@ -382,17 +407,13 @@ module rbl_top
     reg2hw.pacer_width_min,
     reg2hw.pacer_width_max,
     reg2hw.pacer_blank,
-    reg2hw.event_enable,
-    reg2hw.heart_rate_interval,
-    reg2hw.run_length,
-    reg2hw.bigeminy_length,
     reg2hw.snippet_class_mask,
     reg2hw.snippet_every,
     reg2hw.snippet_request
   };
   assign hw2reg.pacer_count = '0;
-  assign hw2reg.heart_rate = '0;
-  assign hw2reg.event_drop_count = '0;
+  assign pacer_mark_valid = 1'b0;
+  assign pacer_mark = '0;
   assign hw2reg.snippet_truncated_count = '0;
 
   // Status and interrupt sources
@@ -413,5 +434,34 @@ module rbl_top
     hw2reg.irq_event[IrqSearchBackDrop] = search_back_drop;
     hw2reg.irq_event[IrqCondCommitted] = cond_committed;
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(axi_req_o.aw));
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(axi_req_o.w));
+
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(axi_req_o.ar));
+
+  // Check the outputs during reset without a disable, because reset is the condition
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |->
+    !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid
+    && !axi_req_o.b_ready && !axi_req_o.r_ready && !apb_rsp_o.pready);
+
+  a_write_owner_reads_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    !write_req.ar_valid && !write_req.r_ready);
+
+  a_read_owner_writes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    !read_req.aw_valid && !read_req.w_valid && !read_req.b_ready);
+`endif
 
 endmodule

@@ -86,7 +86,7 @@
 #define RBL_PACER_WIDTH_RESET         0x2801u
 #define RBL_PACER_BLANK_RESET         40u
 #define RBL_EVENT_ENABLE_RESET        0x1Fu
-#define RBL_HEART_RATE_INTERVAL_RESET 16u
+#define RBL_HEART_RATE_INTERVAL_RESET 60u
 #define RBL_RUN_LENGTH_RESET          3u
 #define RBL_BIGEMINY_LENGTH_RESET     6u
 
@@ -99,6 +99,9 @@
 #define RBL_PAUSE_MAX             3000u
 #define RBL_PRE_FIDUCIAL_MIN      96u
 #define RBL_PRE_FIDUCIAL_MAX      128u
+#define RBL_HEART_RATE_INTERVAL_MIN 1u
+#define RBL_RUN_LENGTH_MIN        2u
+#define RBL_BIGEMINY_LENGTH_MIN   4u
 #define RBL_WRITE_BURSTS_MIN      1u
 #define RBL_WRITE_BURSTS_MAX      4u
 

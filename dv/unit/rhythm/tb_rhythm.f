@@ -1,0 +1,1 @@
+dv/unit/rhythm/tb_rhythm.sv
