@@ -7,7 +7,7 @@ place, one step at a time as samples arrive. Each lead has its own
 4,096-word ``rbl_ram_sp`` of 39-bit words (two ``fakeram7_2048x39`` macros)
 addressed by the tick index modulo 4,096. The three RAMs run the same
 sequence in lockstep. The same RAMs serve feature reads from the beat tracker
-and snippet reads from the record writer through a fixed-priority read port.
+and snippet reads from the snippet reader through a fixed-priority read port.
 
 History word
 ------------
@@ -226,6 +226,10 @@ Assertions
 The engine asserts that ticks are consecutive and spaced as above, that no
 coefficient leaves its 19-bit range, that a request stays stable until its
 grant, that a lead is below 3, and that ``done_valid_o`` comes once per tick.
+It also asserts that a snippet read is granted only in a cycle that neither
+the sequence nor a feature request wants, and that a feature request is
+granted in every cycle the sequence leaves free, so snippet reads never
+delay the lifting or a feature read.
 
 Tests
 -----
@@ -247,12 +251,14 @@ this page, not from the RTL.
      - the final coefficients of 3,000 ticks, inverted as above, give back every sample exactly
    * - ``lifting_clear``
      - ``clear_i`` and reset in mid-sequence, then reads in the first cycle after each; the boundary rule restarts at the next tick
+   * - ``lifting_snippet_reader``
+     - own bench (``tb_snippet_reader``) with ``rbl_snippet_reader`` on the snippet port: a beat every 240 ticks, ticks 200 cycles apart, feature reads after every done strobe and at random times, the snippet words taken with random stalls; every snippet word equals the driven beat-path samples, every feature request is granted in the first cycle outside the sequence, ``done_valid_o`` keeps its 32 cycles, no snippet is truncated
 
 Results
 ^^^^^^^
 
 Run with ``BUILD=build_beat bash scripts/run_tests.sh dv/lists/lifting_engine.txt``
-(seed 1, random initial state, assertions on). All four tests pass, and they
+(seed 1, random initial state, assertions on). All five tests pass, and they
 also pass with seeds 2 to 10.
 
 .. list-table::
@@ -268,6 +274,8 @@ also pass with seeds 2 to 10.
      - 8,214 samples (3 leads of 2,738) rebuilt exactly
    * - ``lifting_clear``
      - zero words in the first cycle after ``clear_i`` and after ``rst_ni``, both later segments exact
+   * - ``lifting_snippet_reader``
+     - 40 snippets of 389 words exact, 30,720 snippet reads, 1,787 refused for the sequence and 15,143 for feature reads, 575,815 feature reads never refused outside the sequence
 
 ``done_valid_o`` came exactly 32 cycles after ``tick_valid_i`` on every tick.
 A generic Yosys synthesis of the engine alone gives 3,416 cells, 605 of them

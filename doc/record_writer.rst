@@ -1,13 +1,15 @@
 Record writer
 =============
 
-The record writer (``rbl_record_writer``) turns beat and event records into
-AXI4 write bursts and keeps the three rings that software reads. It owns the
-AW, W and B channels of the block's AXI manager and never drives the read
-channel. Each ring has its own bookkeeping instance (``rbl_ring_state``) that
-holds the sequence number, the ring pointers, the counters and the error
-register. The record formats and the ring rules are given in the records
-page.
+The record writer (``rbl_record_writer``) turns beat, event and snippet
+records into AXI4 write bursts and keeps the three rings that software
+reads. It owns the AW, W and B channels of the block's AXI manager and never
+drives the read channel. Each ring has its own bookkeeping instance
+(``rbl_ring_state``) that holds the sequence number, the ring pointers, the
+counters and the error register. Snippet words come from the snippet reader
+(``rbl_snippet_reader``, described below), which picks beats by a register
+policy and reads their samples from the history RAM. The record formats and
+the ring rules are given in the records page.
 
 Ports
 -----
@@ -21,9 +23,24 @@ Ports
    * - ``beat_valid_i``, ``beat_i``
      - in
      - beat record from the beat tracker, valid-only
+   * - ``beat_sequence_o``
+     - out
+     - 16 bits, the sequence number that a beat record arriving in this cycle takes
    * - ``event_valid_i``, ``event_i``
      - in
-     - event record, valid-only (tied to zero in ``rbl_top`` until the rhythm unit is built)
+     - event record, valid-only
+   * - ``snippet_valid_i``
+     - in
+     - a snippet is offered to ring 2 in this cycle, valid-only
+   * - ``snippet_accept_o``, ``snippet_sequence_o``
+     - out
+     - in the cycle of the offer: the snippet is admitted, and the 16-bit sequence number it takes
+   * - ``snippet_word_valid_i``, ``snippet_word_i``
+     - in
+     - one 32-bit word of the admitted snippet into the snippet FIFO, in record order, valid-only
+   * - ``snippet_word_taken_o``
+     - out
+     - one word left the snippet FIFO (sent on W or discarded)
    * - ``ring_enable_i``, ``ring_base_i``, ``ring_size_i``, ``ring_tail_i``
      - in
      - ring registers, held in ``rbl_regs``
@@ -54,10 +71,17 @@ takes the ring's next sequence number, so a dropped record leaves a gap. A
 record is admitted when all of the following hold in its arrival cycle:
 
 - the ring is enabled,
-- no soft reset is draining,
+- no soft reset is draining and ``clear_i`` is low,
 - the ring's record FIFO has a free entry (``Cfg.BeatFifoDepth`` for beats,
-  ``Cfg.EventFifoDepth`` for events), and
+  ``Cfg.EventFifoDepth`` for events), or for a snippet, no earlier snippet
+  is held by the writer, and
 - the ring has room for it.
+
+A snippet is held by the writer from the cycle after its admission to the
+cycle in which its last word leaves the snippet FIFO, both included, or
+until ``clear_i``. Because the snippet reader supplies the words of one
+record at a time, the offer of a snippet is the arrival, and a snippet is
+admitted or dropped as a whole before any of its samples is read.
 
 The room check counts every slot already given to a record that is not yet
 published, not only the published head. The writer keeps a reserve index, the
@@ -68,31 +92,61 @@ reserve index equals ``RING_HEAD``, so this is the rule of the records page.
 A ``RING_TAIL`` write is seen by the room check of the next cycle, whatever
 the head does in the same cycle.
 
-An admitted record is formatted at once, with its sequence number and slot,
-and is placed in the FIFO. A dropped record increments ``RING_DROPS`` and
-pulses ``ring_drop_o``. Beat and event records that arrive in the same cycle
-are handled independently.
+An admitted beat or event record is formatted at once, with its sequence
+number and slot, and is placed in its FIFO. A dropped record increments
+``RING_DROPS`` and pulses ``ring_drop_o``. Records of different rings that
+arrive in the same cycle are handled independently.
 
 Writing
 -------
 
-The writer takes one record at a time from the FIFOs, serving the rings round
-robin. A record starts at ``RING_BASE`` plus its slot times the record size
-(32 bytes for a beat, 16 bytes for an event, 1,552 bytes for a snippet). It is
-written as INCR bursts of 4-byte beats with every strobe set and ID 0. A burst
-ends at the end of the record, after 16 beats, or at a 4 KB boundary,
-whichever comes first, so a beat record whose slot straddles a 4 KB boundary
-is written as two bursts.
+A record starts at ``RING_BASE`` plus its slot times the record size (36
+bytes for a beat, 16 bytes for an event, 1,556 bytes for a snippet). It is
+written as INCR bursts of 4-byte beats with every strobe set and ID 0. A
+burst ends at the end of the record, after 16 beats, or at a 4 KB boundary,
+whichever comes first, so a record whose slot straddles a 4 KB boundary has
+a burst cut there and the bursts after it count their 16 words from the cut.
 
-An address is issued only while fewer than ``WRITE_BURSTS`` bursts are
-awaiting their response. A burst's W beats follow its AW in order and may be
-presented while the AW still waits for ``AWREADY``. Bursts are never
-interleaved. ``BREADY`` is high whenever a response is owed.
+Beat and event records are written one at a time from their FIFOs, the two
+rings served round robin. A beat or event record leaves its FIFO when its
+last W beat is sent, and the next one starts in the cycle after that.
+Snippet bursts are fitted between them. An address is issued only while
+fewer than ``WRITE_BURSTS`` bursts are awaiting their response, and the AW
+valid is registered, so two address bursts are at least two cycles apart.
+In each cycle in which an address can be issued, the writer picks:
 
-A record leaves its FIFO when its last W beat is sent. The next record starts
-in the cycle after that, while the responses of the earlier ones may still be
-outstanding. The AW valid is registered, so two address bursts are at least
-two cycles apart.
+1. the next burst of the current beat or event record, if it has one, or
+2. the next burst of the held snippet when all of these hold: every W beat of
+   the previous snippet burst has been sent, the snippet FIFO holds every
+   word of the burst, and the bursts awaiting a response are fewer than
+   ``WRITE_BURSTS`` minus one, or none at all.
+
+A burst's W beats follow its AW in order and may be presented while the AW
+still waits for ``AWREADY``. Bursts are never interleaved on W. ``BREADY`` is
+high whenever a response is owed.
+
+At most one snippet burst has W beats owed at any time, and a beat or event
+burst wins every address slot it competes for. Data of at most one snippet
+burst is therefore sent on W after a beat or event record arrives, or after
+the previous beat or event record's last W beat if that comes later, and
+before the record's own last W beat. Unless ``WRITE_BURSTS`` is 1, the spare
+response slot keeps a beat or event address from waiting for snippet
+responses. A record that waits because its own ring holds too many failed
+records (see Publication) is not covered by this bound.
+
+Snippet pacing
+--------------
+
+The snippet FIFO holds ``SnippetFifoDepth`` (32) words. The reader produces
+the words of a record in record order, in chunks of 16 words (the last
+chunk has 5). It starts a chunk only while at least 16 FIFO entries are
+unclaimed, and it claims the words of the chunk when it starts it. A
+word stays claimed until it leaves the FIFO, which ``snippet_word_taken_o``
+reports. A chunk therefore never overfills the FIFO, the reader never reads
+the history faster than the bus takes words, and a stalled bus stops the
+reads instead of cutting the record. Because a burst needs at most 16 words
+and a chunk is started whenever 16 entries are free, the writer and the
+reader never wait on each other for good.
 
 Publication
 -----------
@@ -110,36 +164,44 @@ empty, the record's index is latched in ``RING_ERROR`` and the head moves past
 it. If ``RING_ERROR`` is occupied, the head stops before the failed record
 until you clear ``RING_ERROR``. In the cycle after the clear pulse, the held
 record's index is latched and the head moves past it. Records that arrive
-meanwhile are still written while the ring has room.
+meanwhile are still written while the ring has room. A snippet with an error
+response on any of its bursts is failed as a whole and still completes, so
+the head always moves past an admitted snippet.
 
 The writer remembers up to ``Cfg.WriteBursts + 1`` failed records per ring
 that the head has not yet passed. To stay within that, it starts a record only
 while the records in flight plus the failed records waiting at the head are
-fewer than that number. If many records fail while the head is held, the
-ring's records wait in its FIFO and further arrivals are dropped for a full
-FIFO.
+fewer than that number. A snippet starts with its first address. If many
+records fail while the head is held, the ring's records wait in its FIFO and
+further arrivals are dropped for a full FIFO.
 
 Drain and soft reset
 --------------------
 
 While ``drain_i`` is high the writer admits no record and starts no record or
 address burst. An AW that is already valid waits for its ready. Every W beat
-owed for an issued AW is sent with the record's data and full strobes,
-because the record stays in its FIFO until its last beat is sent. Every
-outstanding response is taken, and records that complete during the drain are
-published as usual. ``drained_o`` is high once no AW is valid, no W beat is
-owed and no response is outstanding.
+owed for an issued AW is sent. A record that still has a burst whose address
+was never issued cannot complete, so a W beat of such a record that is first
+presented while ``drain_i`` is high carries ``WSTRB`` zero and leaves memory
+untouched. A beat presented before ``drain_i`` rose keeps its data and
+strobes until it is taken. The beats of a record whose every address was
+issued carry its data with every strobe set, and that record is published
+as usual when its responses arrive. Every outstanding response is taken.
+``drained_o`` is high once no AW is valid, no W beat is owed and no response
+is outstanding.
 
-``clear_i`` then drops every record still in the FIFOs, including a record
-whose first bursts were written, adds their number to ``RING_DROPS`` and
-pulses ``ring_drop_o``. The reserve index returns to the last completed
-record, so the slots of the dropped records are given out again. A soft reset
-keeps the rest of the ring state. ``RING_HEAD``, the sequence numbers,
-``RING_DROPS``, ``RING_FAILED``, ``RING_ERROR`` and a head held before a failed
-record all survive it, so software sees the soft reset only as a gap in the
-sequence numbers. Note that a burst of a dropped record may have written part
-of its slot. That slot is beyond the head and is written again by the next
-record.
+``clear_i`` then drops every record still in the beat and event FIFOs,
+including a record whose first bursts were written, and a held snippet whose
+last word has not been sent. It adds their number to ``RING_DROPS`` and
+pulses ``ring_drop_o``. The snippet FIFO and the snippet reader are emptied
+in the same cycle. The reserve index returns to the last completed record,
+so the slots of the dropped records are given out again. A soft reset keeps
+the rest of the ring state. ``RING_HEAD``, the sequence numbers,
+``RING_DROPS``, ``RING_FAILED``, ``RING_ERROR`` and a head held before a
+failed record all survive it, so software sees the soft reset only as a gap
+in the sequence numbers. Note that a burst of a dropped record sent before
+the drain may have written part of its slot. That slot is beyond the head and
+is written again by the next record.
 
 Enabling a ring
 ---------------
@@ -149,9 +211,120 @@ sequence number of the ring to 0 in that cycle, and ``rbl_regs`` sets
 ``RING_TAIL`` to 0. A record that arrives in that cycle is the first of the
 new ring. Records admitted before the enable that are still waiting in the
 FIFO are discarded when they reach the front and counted in ``RING_DROPS``.
-Records already being written are finished on the bus, but their responses
-no longer move the head. Clearing ``RING_CTRL.ENABLE`` only stops admission.
-Records admitted earlier are still written and published.
+A snippet admitted before the enable whose first address has not been
+issued is discarded when that address would be issued. Its words are then
+taken from the snippet FIFO as they arrive without being written, and it
+counts in ``RING_DROPS`` once. Records already being written are finished on
+the bus, but their responses no longer move the head. Clearing
+``RING_CTRL.ENABLE`` only stops admission. Records admitted earlier are still
+written and published.
+
+Snippet reader
+--------------
+
+The snippet reader (``rbl_snippet_reader``) sees every beat record, in the
+same cycle and with the same strobe as the writer, and picks beats for
+snippets by the policy registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register field
+     - Meaning
+   * - ``SNIPPET_POLICY[4:0]``
+     - class mask, bit ``c`` picks every beat of class ``c``
+   * - ``SNIPPET_POLICY[15:8]``
+     - ``N``, pick every Nth beat record, 0 turns it off
+   * - ``SNIPPET_REQUEST[0]``
+     - write 1 to pick the next beat record
+   * - ``SNIPPET_TRUNCATED[15:0]``
+     - snippets overtaken by the history, saturating at 65,535, cleared by ``rst_ni`` only
+
+A beat record that arrives in cycle ``c`` is picked when any of these holds
+in cycle ``c``:
+
+- its class bit is set in the class mask,
+- ``N`` is not 0 and the beat counter plus one is at least ``N``, or
+- a request is pending, or ``request_i`` is high in cycle ``c``.
+
+The beat counter counts beat records. With ``N`` equal to 0 it stays at 0.
+Otherwise a beat record sets it to 0 when the Nth rule picks the beat, and
+adds one to it when it does not, whatever the other rules decide. Every beat
+record clears the pending request, and ``request_i`` sets it in any cycle
+without a beat record. ``rst_ni`` and ``clear_i`` set the counter to 0 and
+clear the request, and no beat is offered in the cycle after ``clear_i``.
+
+A picked beat is offered to ring 2 in cycle ``c + 1``. The header is taken
+in cycle ``c``: the fiducial tick, class and quality mask from ``beat_i``,
+the beat sequence number from ``beat_sequence_o``, and ``P`` from
+``pre_fiducial_i`` clamped to 96..128. An offer made while the reader still
+works on an earlier snippet is dropped by the writer, because that snippet
+is still held there.
+
+Reading the history
+^^^^^^^^^^^^^^^^^^^
+
+After an admission, the reader produces the 389 words of the record as the
+records page lays them out, under the pacing rule above. Header words need
+no read. Each sample word takes two reads from the lifting engine's snippet
+port, the even sample first, in the order lead 0 samples 0 to 255, lead 1,
+then lead 2. Sample ``j`` of lead ``l`` is read from lead ``l`` at address
+``(S + j) mod 4096``. The port has the lowest priority, so a snippet read
+never delays a lifting access or a feature read. The reader issues at most
+one read per cycle.
+
+A sample of tick ``t`` is overtaken when, in the cycle its read is granted,
+the tick index of the latest ``tick_valid_i`` strobe before that cycle is at
+least ``t + 4096``. The difference is taken modulo 2^48 and a difference of
+2^47 or more counts as negative. When the reader finds the first overtaken
+sample of a record, it stops reading. The word that holds that sample and
+every later sample word are written as zero, ``N`` in the status word is the
+number of sample words before it, and the truncated bit is set.
+``SNIPPET_TRUNCATED`` increments in the next cycle. The record is still
+written in full and published, so the head never stops on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk_i``, ``rst_ni``, ``clear_i``
+     - in
+     - clock, asynchronous reset, soft reset clear
+   * - ``class_mask_i``, ``every_i``, ``request_i``
+     - in
+     - 5, 8 and 1 bits, policy registers, the request as a single-cycle pulse
+   * - ``pre_fiducial_i``
+     - in
+     - 8 bits, ``PRE_FIDUCIAL``
+   * - ``tick_valid_i``, ``tick_index_i``
+     - in
+     - tick bus strobe and its 48-bit tick index
+   * - ``beat_valid_i``, ``beat_i``, ``beat_sequence_i``
+     - in
+     - beat record and the sequence number it takes, from ``beat_sequence_o``
+   * - ``snippet_valid_o``
+     - out
+     - offer to the writer, registered
+   * - ``snippet_accept_i``, ``snippet_sequence_i``
+     - in
+     - admission result and sequence number, in the cycle of the offer
+   * - ``read_req_o``, ``read_lead_o``, ``read_addr_o``
+     - out
+     - 1, 2 and 12 bits, to the lifting engine's snippet port, held until granted
+   * - ``read_gnt_i``, ``read_rvalid_i``, ``read_rdata_i``
+     - in
+     - grant, data valid one cycle later, 39-bit history word
+   * - ``word_valid_o``, ``word_o``
+     - out
+     - snippet words to the writer
+   * - ``word_taken_i``
+     - in
+     - from ``snippet_word_taken_o``, returns one word of credit
+   * - ``truncated_count_o``
+     - out
+     - 16 bits, ``SNIPPET_TRUNCATED``
 
 Verification
 ------------
@@ -163,7 +336,14 @@ injected SLVERR responses. A cycle model of the rings written from the records
 page and this page predicts every admission, sequence number, slot,
 ``RING_DROPS``, ``RING_FAILED``, ``RING_ERROR``, drop and error pulse exactly,
 and checks every publication against the memory contents and the hold rule.
-Every test below passes, each in under a second of wall time.
+It matches data beats to address bursts, so it follows the interleaving of
+snippet bursts with the other records.
+The snippet tests add a snippet reader fed by a behavioural history with its
+own tick strobes and random grant stalls. The model predicts every policy
+pick, each snippet's header, samples, truncation and intact word count from
+the grants it sees, ``SNIPPET_TRUNCATED``, the strobes of every W beat, and
+checks that no beat or event record waits for more than one snippet burst as
+stated above.
 
 .. list-table::
    :header-rows: 1
@@ -198,3 +378,51 @@ Every test below passes, each in under a second of wall time.
    * - ``reset``
      - ``rst_ni`` in mid-traffic with the memory reset, records from the first cycle after reset
      - no AXI valid or ready in reset
+   * - ``snippet_stall``
+     - snippets under a policy that changes every 5,000 cycles, ``WREADY`` held low for 200 to 800 cycles about every 700 cycles
+     - the snippet FIFO fills to 32 words and no further, history reads pause for the stalls, every snippet published whole
+   * - ``snippet_full``
+     - snippet ring of 3 records, software stopped for half the run
+     - snippet drops for room and for a held snippet
+   * - ``snippet_truncate``
+     - ticks every 40 cycles, most windows within 150 ticks of the 4,096-tick horizon, ``WREADY`` held low for up to 1,500 cycles
+     - truncated and whole snippets published, zero words after the intact ones, ``SNIPPET_TRUNCATED`` as predicted
+   * - ``snippet_busy``
+     - all three rings, random AW, W and B stalls, 0.5% error responses, history grants in 40% of cycles
+     - error responses on every ring, failed snippets published and the head moved past them
+   * - ``snippet_drain``
+     - soft resets at random and on 2% of the snippet bursts that leave part of the record, 1% error responses
+     - drains with a snippet burst in flight, zero strobes, held snippets counted as dropped
+   * - ``snippet_enable``
+     - snippet ring disabled and enabled again in the two cycles after each of five admissions
+     - the five held snippets are discarded unwritten and counted, later snippets start again at slot 0
+
+Results
+^^^^^^^
+
+Run with ``BUILD=build/h4 bash scripts/run_tests.sh dv/lists/record_writer.txt``
+(seed 1, random initial state, assertions on). Every test passes, and the
+``random``, ``errors``, ``drain``, ``enable`` and six snippet tests also pass
+with seeds 2 to 7. Each takes under 1.5 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Measured
+   * - ``snippet_stall``
+     - 74 snippets published of 407 offered, 179 stalls, reads paused for up to 774 cycles, FIFO at most 32 words
+   * - ``snippet_full``
+     - 31 published, 167 dropped for room, 79 dropped while a snippet was held
+   * - ``snippet_truncate``
+     - 28 published, 10 of them truncated, reads paused for up to 1,274 cycles
+   * - ``snippet_busy``
+     - 57 error responses (23, 26 and 8 on rings 0 to 2), 7 failed snippets published
+   * - ``snippet_drain``
+     - 157 drains, 113 of them with a snippet burst in flight, 1,375 beats with zero strobes, 130 snippets dropped by the clear
+
+In every snippet test, no beat or event record waited for more than one
+snippet burst (thousands of records watched per test). A generic Yosys
+synthesis gives 13,327 cells and 3,582 flops for the writer, of which 1,024
+flops hold the snippet FIFO, and 1,545 cells and 280 flops for the snippet
+reader.

@@ -14,7 +14,9 @@ Writing
 -------
 
 A record that arrives while its ring is disabled, has no room or finds the
-ring's FIFO full is dropped. A dropped record increments ``RING_DROPS`` and
+ring's FIFO full is dropped. A snippet is admitted or dropped as a whole
+when it is offered, before any of its samples is read, and it is dropped
+while the previous snippet is still being written. A dropped record increments ``RING_DROPS`` and
 raises interrupt 3. Every record produced, dropped or not, takes the next
 16-bit sequence number of its ring, so a gap in the sequence shows a drop.
 Sequence numbers restart at 0 when the ring is enabled.
@@ -95,6 +97,67 @@ holds the value.
 Snippet record
 --------------
 
-A snippet record holds a four-word header (sequence number and record type 3,
-fiducial tick, window start) and 256 beat-path samples of each lead, two to a
-word, lead by lead. Snippet production is not built yet.
+A snippet record holds the beat-path samples of every lead over the window
+of one beat, 389 words in all (1,556 bytes per slot). The window is the 256
+ticks from ``S = F - P`` to ``S + 255``, where ``F`` is the beat's fiducial
+tick and ``P`` is ``PRE_FIDUCIAL`` clamped to 96..128 when the beat record
+arrives. The record writer page, section Snippet reader, tells which beats
+get a snippet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - sequence number of the snippet ring
+   * - 0
+     - 23:16
+     - record type, 3
+   * - 0
+     - 31:24
+     - ``P``, so the window starts at the fiducial tick minus this value
+   * - 1
+     - 31:0
+     - fiducial tick [31:0]
+   * - 2
+     - 15:0
+     - fiducial tick [47:32]
+   * - 2
+     - 31:16
+     - sequence number that the beat record took in the beat ring
+   * - 3
+     - 11:0
+     - quality mask of the beat record, lead k in bits [3+4k:4k] as ``quality_t``
+   * - 3
+     - 18:16
+     - class of the beat record
+   * - 4 to 387
+     - 31:0
+     - samples, lead 0 in words 4 to 131, lead 1 in words 132 to 259, lead 2 in words 260 to 387
+   * - 388
+     - 15:0
+     - status: sequence number, equal to word 0
+   * - 388
+     - 24:16
+     - status: intact sample words ``N``, 0 to 384
+   * - 388
+     - 31
+     - status: truncated
+
+Sample ``j`` (0 to 255, tick ``S + j``) of lead ``l`` is in word
+``4 + 128 l + floor(j / 2)``, in bits [15:0] when ``j`` is even and [31:16]
+when ``j`` is odd. A sample is the 16-bit beat-path sample of the history
+word (bits [15:0]), in two's complement. A tick that the history has not
+written since reset or ``clear_i`` reads as zero. Every bit not listed is
+zero.
+
+The status word is the last word written, so once the head has moved past
+the record you can trust it. When the truncated bit is clear, ``N`` is 384
+and every sample is valid. When it is set, the history overwrote a sample
+before it could be read. Words 4 to ``3 + N`` hold valid samples and every
+later sample word is zero. A snippet with an error response is handled like
+any failed record, and none of its words can be trusted, the status word
+included.

@@ -406,6 +406,15 @@ module rbl_lifting_engine
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!checking_q) !(feature_gnt_o && snippet_gnt_o));
 
+  // Snippet reads take only cycles that neither the sequence nor a feature read wants
+  a_snippet_lowest :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+    snippet_gnt_o |-> !lift_access && !feature_req_i && !clear_i);
+
+  a_feature_not_delayed :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+    feature_req_i && !lift_access && !clear_i |-> feature_gnt_o);
+
   a_done_after_writes :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
     done_valid_o |-> step_q == StepIdle);

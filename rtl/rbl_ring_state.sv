@@ -250,6 +250,16 @@ module rbl_ring_state
 
   a_start_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> start_ready_o);
+
+  a_head_in_ring_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_rise |=> head_q == $past(
+      head_q
+  ) || head_q == next_index(
+      $past(head_q), $past(size_i)
+  ));
+
+  a_publish_only_completed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) publish |-> head_q != complete_q);
 `endif
 
 endmodule

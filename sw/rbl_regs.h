@@ -246,7 +246,7 @@
 /* Record sizes in bytes and record types */
 #define RBL_BEAT_RECORD_BYTES     36u
 #define RBL_EVENT_RECORD_BYTES    16u
-#define RBL_SNIPPET_RECORD_BYTES  1552u
+#define RBL_SNIPPET_RECORD_BYTES  1556u
 #define RBL_RECORD_TYPE_BEAT      1u
 #define RBL_RECORD_TYPE_EVENT     2u
 #define RBL_RECORD_TYPE_SNIPPET   3u

@@ -6,11 +6,17 @@ module tb_record_writer;
   import rbl_pkg::*;
 
   localparam realtime ClockPeriod = 122ns;
-  localparam int unsigned ModelRings = 2;
   localparam int unsigned BeatFifoDepth = DefaultCfg.BeatFifoDepth;
   localparam int unsigned EventFifoDepth = DefaultCfg.EventFifoDepth;
-  localparam int unsigned RingWords[NumRings] = '{8, 4, 388};
-  localparam int unsigned FifoDepths[ModelRings] = '{BeatFifoDepth, EventFifoDepth};
+  localparam int unsigned SnippetWords = 389;
+  localparam int unsigned RingWords[NumRings] = '{9, 4, SnippetWords};
+  localparam int unsigned FifoDepths[NumRings] = '{BeatFifoDepth, EventFifoDepth, 1};
+  localparam int unsigned HistoryTicks = 4096;
+  localparam int unsigned SnippetReads = 768;
+  localparam int unsigned SnippetFifoWords = 32;
+  localparam int unsigned BurstWords = 16;
+  localparam longint unsigned TickMask = 64'hFFFF_FFFF_FFFF;
+  localparam longint unsigned FirstTick = 64'h0000_FFFF_FE00;
 
   // Behavioural ring written from the record and ring rules
   class ring_model;
@@ -30,6 +36,7 @@ module tb_record_writer;
     logic [31:0] expected[int][$];
     int unsigned covered[int];
     bit slot_failed[int];
+    int unsigned issued[int];
     int unsigned produced;
     int unsigned accepted;
     int unsigned published;
@@ -39,6 +46,7 @@ module tb_record_writer;
     int unsigned full_drops;
     int unsigned held_cycles;
     int unsigned stale;
+    int unsigned error_responses;
 
     function new(int unsigned ring, int unsigned words, int unsigned depth);
       this.ring  = ring;
@@ -58,10 +66,41 @@ module tb_record_writer;
       expected.delete();
       covered.delete();
       slot_failed.delete();
+      issued.delete();
+    endfunction
+
+    // A completed failed record waits for the head
+    function automatic bit failed_waiting(int unsigned size);
+      int unsigned index;
+      index = head;
+      while (index != complete) begin
+        if (slot_failed.exists(index) && slot_failed[index]) return 1;
+        index = next(index, size);
+      end
+      return 0;
     endfunction
   endclass
 
-  // One accepted address burst
+  // Expected contents of one snippet, built from the reads it makes
+  class snippet_model;
+    int unsigned slot;
+    int unsigned sequence_number;
+    int unsigned beat_sequence;
+    longint unsigned fiducial;
+    longint unsigned start;
+    int unsigned pre_fiducial;
+    logic [11:0] quality;
+    logic [2:0] class_id;
+    int unsigned reads;
+    bit truncated;
+    int unsigned intact;
+    bit finished;
+    bit dropped;
+    longint unsigned last_grant;
+    longint unsigned longest_gap;
+  endclass
+
+  // One address burst presented or accepted
   typedef struct {
     logic [31:0] address;
     int unsigned beats;
@@ -81,6 +120,16 @@ module tb_record_writer;
     logic last;
   } beat_word_t;
 
+  // A beat or event record watched for snippet bursts ahead of it
+  typedef struct {
+    int ring;
+    int unsigned slot;
+    int unsigned seen;
+    longint unsigned last_burst;
+    bit exempt;
+    longint unsigned since;
+  } watch_t;
+
   logic clk;
   logic rst_n;
   logic clear;
@@ -88,8 +137,15 @@ module tb_record_writer;
   logic drained;
   logic beat_valid;
   beat_t beat;
+  logic [15:0] beat_sequence;
   logic event_valid;
   event_t event_record;
+  logic snippet_valid;
+  logic snippet_accept;
+  logic [15:0] snippet_sequence;
+  logic snippet_word_valid;
+  logic [31:0] snippet_word;
+  logic snippet_word_taken;
   logic [NumRings-1:0] ring_enable;
   logic [NumRings-1:0][31:0] ring_base;
   logic [NumRings-1:0][RingIndexWidth-1:0] ring_size;
@@ -113,36 +169,86 @@ module tb_record_writer;
   logic memory_b_valid;
   logic [1:0] memory_b_resp;
 
-  rbl_record_writer #(
-      .Cfg(DefaultCfg)
-  ) dut (
+  // Snippet reader and its history
+  logic [NumClasses-1:0] class_mask;
+  logic [7:0] every;
+  logic request;
+  logic [7:0] pre_fiducial;
+  logic tick_valid;
+  tick_t tick_index;
+  logic read_req;
+  logic [1:0] read_lead;
+  logic [HistoryAddrWidth-1:0] read_addr;
+  logic read_gnt;
+  logic read_rvalid;
+  logic [HistoryWordWidth-1:0] read_rdata;
+  logic [15:0] truncated_count;
+
+  rbl_snippet_reader u_reader (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .clear_i           (clear),
-      .drain_i           (drain),
-      .drained_o         (drained),
+      .class_mask_i      (class_mask),
+      .every_i           (every),
+      .request_i         (request),
+      .pre_fiducial_i    (pre_fiducial),
+      .tick_valid_i      (tick_valid),
+      .tick_index_i      (tick_index),
       .beat_valid_i      (beat_valid),
       .beat_i            (beat),
-      .event_valid_i     (event_valid),
-      .event_i           (event_record),
-      .ring_enable_i     (ring_enable),
-      .ring_base_i       (ring_base),
-      .ring_size_i       (ring_size),
-      .ring_tail_i       (ring_tail),
-      .drops_clear_i     (drops_clear),
-      .failed_clear_i    (failed_clear),
-      .error_clear_i     (error_clear),
-      .write_bursts_i    (write_bursts),
-      .ring_head_o       (ring_head),
-      .ring_drops_o      (ring_drops),
-      .ring_failed_o     (ring_failed),
-      .ring_error_valid_o(ring_error_valid),
-      .ring_error_index_o(ring_error_index),
-      .ring_record_o     (ring_record),
-      .ring_drop_o       (ring_drop),
-      .ring_error_o      (ring_error),
-      .axi_req_o         (axi_req),
-      .axi_rsp_i         (axi_rsp)
+      .beat_sequence_i   (beat_sequence),
+      .snippet_valid_o   (snippet_valid),
+      .snippet_accept_i  (snippet_accept),
+      .snippet_sequence_i(snippet_sequence),
+      .read_req_o        (read_req),
+      .read_lead_o       (read_lead),
+      .read_addr_o       (read_addr),
+      .read_gnt_i        (read_gnt),
+      .read_rvalid_i     (read_rvalid),
+      .read_rdata_i      (read_rdata),
+      .word_valid_o      (snippet_word_valid),
+      .word_o            (snippet_word),
+      .word_taken_i      (snippet_word_taken),
+      .truncated_count_o (truncated_count)
+  );
+
+  rbl_record_writer #(
+      .Cfg(DefaultCfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .clear_i             (clear),
+      .drain_i             (drain),
+      .drained_o           (drained),
+      .beat_valid_i        (beat_valid),
+      .beat_i              (beat),
+      .beat_sequence_o     (beat_sequence),
+      .event_valid_i       (event_valid),
+      .event_i             (event_record),
+      .snippet_valid_i     (snippet_valid),
+      .snippet_accept_o    (snippet_accept),
+      .snippet_sequence_o  (snippet_sequence),
+      .snippet_word_valid_i(snippet_word_valid),
+      .snippet_word_i      (snippet_word),
+      .snippet_word_taken_o(snippet_word_taken),
+      .ring_enable_i       (ring_enable),
+      .ring_base_i         (ring_base),
+      .ring_size_i         (ring_size),
+      .ring_tail_i         (ring_tail),
+      .drops_clear_i       (drops_clear),
+      .failed_clear_i      (failed_clear),
+      .error_clear_i       (error_clear),
+      .write_bursts_i      (write_bursts),
+      .ring_head_o         (ring_head),
+      .ring_drops_o        (ring_drops),
+      .ring_failed_o       (ring_failed),
+      .ring_error_valid_o  (ring_error_valid),
+      .ring_error_index_o  (ring_error_index),
+      .ring_record_o       (ring_record),
+      .ring_drop_o         (ring_drop),
+      .ring_error_o        (ring_error),
+      .axi_req_o           (axi_req),
+      .axi_rsp_i           (axi_rsp)
   );
 
   initial begin
@@ -164,13 +270,24 @@ module tb_record_writer;
   int drain_rate;
   int traffic_cycles;
   int unsigned burst_limit;
+  bit snippets_on;
+  int tick_spacing;
+  int grant_rate;
+  int stall_rate;
+  int stall_min;
+  int stall_max;
+  int request_rate;
+  int near_horizon_rate;
+  int snippet_drain_rate;
 
   // Run state
-  ring_model rings[ModelRings];
+  ring_model rings[NumRings];
   logic [31:0] memory[logic [31:0]];
   burst_t aw_queue[$];
+  burst_t issued_queue[$];
   beat_word_t w_queue[$];
   response_t b_queue[$];
+  watch_t watches[$];
   longint unsigned cycle;
   int errors;
   bit traffic_on;
@@ -179,8 +296,10 @@ module tb_record_writer;
   int unsigned stale_discards;
   bit model_on;
   bit software_on;
-  int w_ring;
-  int unsigned w_words_left;
+  int unsigned w_burst_left;
+  int unsigned w_burst_word;
+  bit aw_waiting;
+  bit w_waiting;
   int unsigned outstanding;
   int unsigned max_outstanding;
   int unsigned page_splits;
@@ -188,11 +307,52 @@ module tb_record_writer;
   int unsigned drains_done;
   int unsigned drains_mid_burst;
   int unsigned drains_cutting_record;
+  int unsigned drains_in_snippet;
   int unsigned error_responses;
   int unsigned drain_state;
   int unsigned drain_cycles;
-  bit [NumRings-1:0] clear_drops_pending;
-  bit [NumRings-1:0] clear_failed_pending;
+  int unsigned stall_left;
+  int unsigned stalls;
+  int unsigned last_word_of[NumRings];
+  longint unsigned burst_serial;
+
+  // Snippet model state
+  int unsigned beat_counter;
+  bit request_pending;
+  bit offer_next;
+  snippet_model offer_header;
+  snippet_model current_snippet;
+  snippet_model published_snippets[int];
+  int unsigned offers;
+  int unsigned snippets_admitted;
+  int unsigned snippets_published;
+  int unsigned snippets_truncated;
+  int unsigned snippets_failed;
+  int unsigned snippet_held_drops;
+  int unsigned snippet_clear_drops;
+  int unsigned truncated_model;
+  int unsigned zero_strobe_beats;
+  int unsigned fifo_words;
+  int unsigned snippet_pops;
+  bit snippet_discarding;
+  int unsigned snippet_discards;
+  int unsigned max_fifo_words;
+  longint unsigned longest_read_gap;
+  int unsigned watched_idle;
+  int unsigned watched_queued;
+  int unsigned max_snippet_bursts_ahead;
+  int unsigned snippet_grants;
+
+  // History as the lifting engine holds it
+  longint unsigned ram_tick[HistoryTicks];
+  longint unsigned next_tick;
+  longint unsigned newest;
+  bit newest_valid;
+  bit strobe_previous;
+  longint unsigned strobe_tick_previous;
+  int unsigned tick_wait;
+  int unsigned lift_busy;
+  bit grant_ok;
 
   task automatic fail(string message);
     errors++;
@@ -206,6 +366,13 @@ module tb_record_writer;
     return value;
   endfunction
 
+  // Beat-path sample of a lead and tick, as the history model stores it
+  function automatic logic [15:0] sample_of(int unsigned lead, longint unsigned tick);
+    longint unsigned mixed;
+    mixed = (tick * 64'd2654435761) ^ (64'(lead + 1) * 64'd40503) ^ (tick >> 7);
+    return mixed[20:5];
+  endfunction
+
   // Expected beat record words
   function automatic void beat_record(beat_t source, int unsigned sequence_number,
                                       ref logic [31:0] words[$]);
@@ -217,6 +384,7 @@ module tb_record_writer;
     word[26] = source.pacer;
     word[27] = source.no_model;
     word[28] = source.pause;
+    word[29] = source.settling;
     words.push_back(word);
     words.push_back(source.tick[31:0]);
     word = {16'h0, source.tick[47:32]};
@@ -230,6 +398,7 @@ module tb_record_writer;
     words.push_back({source.margin, source.score[4]});
     words.push_back({source.pre_rr, source.version});
     words.push_back({source.average_rr, source.post_rr});
+    words.push_back({{(32 - FractionWidth) {source.fraction[FractionWidth-1]}}, source.fraction});
   endfunction
 
   // Expected event record words
@@ -242,15 +411,42 @@ module tb_record_writer;
     words.push_back(source.value);
   endfunction
 
+  // Expected snippet words once its reads are known
+  function automatic void snippet_words(snippet_model snippet, ref logic [31:0] words[$]);
+    int unsigned intact;
+    words.delete();
+    words.push_back({8'(snippet.pre_fiducial), 8'd3, 16'(snippet.sequence_number)});
+    words.push_back(snippet.fiducial[31:0]);
+    words.push_back({16'(snippet.beat_sequence), snippet.fiducial[47:32]});
+    words.push_back({13'd0, snippet.class_id, 4'd0, snippet.quality});
+    intact = snippet.truncated ? snippet.intact : 384;
+    for (int unsigned index = 0; index < 384; index++) begin
+      int unsigned lead;
+      int unsigned sample;
+      lead   = index / 128;
+      sample = 2 * (index % 128);
+      if (index < intact) begin
+        words.push_back({
+                        sample_of(lead, (snippet.start + sample + 1) & TickMask),
+                        sample_of(lead, (snippet.start + sample) & TickMask)
+                        });
+      end else begin
+        words.push_back(32'h0);
+      end
+    end
+    words.push_back({snippet.truncated, 6'd0, 9'(intact), 16'(snippet.sequence_number)});
+  endfunction
+
   // Ring and slot that own a byte address
   function automatic bit locate(logic [31:0] address, output int ring, output int unsigned slot,
                                 output int unsigned word);
-    for (int index = 0; index < ModelRings; index++) begin
+    for (int index = 0; index < NumRings; index++) begin
       longint unsigned start;
       longint unsigned bytes;
       start = ring_base[index];
       bytes = RingWords[index] * 4;
-      if (address >= start && address < start + bytes * ring_size[index]) begin
+      if (ring_size[index] != 0 && address >= start &&
+          address < start + bytes * ring_size[index]) begin
         ring = index;
         slot = int'((address - start) / bytes);
         word = int'(((address - start) % bytes) / 4);
@@ -267,6 +463,15 @@ module tb_record_writer;
       value = (value << 32) | $bits(beat_t)'($urandom);
     end
     value.class_id = class_t'($urandom_range(0, 4));
+    if (snippets_on) begin
+      longint unsigned back;
+      if ($urandom_range(0, 99) < near_horizon_rate) begin
+        back = HistoryTicks - longint'($urandom_range(20, 150)) - 96;
+      end else begin
+        back = 160 + longint'($urandom_range(0, 2500));
+      end
+      value.tick = tick_t'((newest - back) & TickMask);
+    end
     return value;
   endfunction
 
@@ -280,7 +485,7 @@ module tb_record_writer;
 
   // Compare the outputs with the model before this edge's updates
   task automatic compare_state();
-    for (int index = 0; index < ModelRings; index++) begin
+    for (int index = 0; index < NumRings; index++) begin
       ring_model model;
       model = rings[index];
       if (ring_head[index] != 16'(model.head)) begin
@@ -304,25 +509,60 @@ module tb_record_writer;
              ));
       end
     end
-    if (ring_head[2] != 0 || ring_drops[2] != 0 || ring_record[2]) begin
-      fail("snippet ring changed without a producer");
+    if (snippet_valid != offer_next) begin
+      fail($sformatf("snippet offer %0d, model %0d", snippet_valid, offer_next));
+    end
+    if (truncated_count != 16'(truncated_model)) begin
+      fail($sformatf("truncated count %0d, model %0d", truncated_count, truncated_model));
+    end
+  endtask
+
+  // Pick beats by the snippet policy, offered in the next cycle
+  task automatic model_policy(int unsigned beat_sequence_number);
+    bit every_hit;
+    bit class_hit;
+    bit picked;
+    class_hit = beat.class_id < NumClasses && class_mask[beat.class_id];
+    every_hit = every != 0 && beat_counter + 1 >= every;
+    picked = beat_valid && (class_hit || every_hit || request_pending || request);
+    if (clear || every == 0) beat_counter = 0;
+    else if (beat_valid) beat_counter = every_hit ? 0 : beat_counter + 1;
+    if (clear || beat_valid) request_pending = 0;
+    else if (request) request_pending = 1;
+    offer_next = picked && !clear;
+    if (offer_next) begin
+      int unsigned pre;
+      pre = pre_fiducial;
+      if (pre < 96) pre = 96;
+      if (pre > 128) pre = 128;
+      offer_header = new();
+      offer_header.fiducial = beat.tick;
+      offer_header.pre_fiducial = pre;
+      offer_header.start = (longint'(beat.tick) - pre) & TickMask;
+      offer_header.beat_sequence = beat_sequence_number;
+      offer_header.quality = beat.quality;
+      offer_header.class_id = beat.class_id;
     end
   endtask
 
   // Admission of records produced in this cycle
-  task automatic model_arrivals(output bit dropped);
+  task automatic model_arrivals(output bit dropped, output int unsigned beat_sequence_number);
+    bit offered;
     dropped = 0;
-    for (int index = 0; index < ModelRings; index++) begin
+    beat_sequence_number = 0;
+    offered = offer_next;
+    for (int index = 0; index < NumRings; index++) begin
       ring_model model;
       bit produced;
       bit room;
       model = rings[index];
-      produced = (index == 0) ? beat_valid : event_valid;
+      produced = (index == 0) ? beat_valid : (index == 1) ? event_valid : offered;
       if (ring_enable[index] && !model.enable_previous) begin
         model.restart();
         model.stale = model.occupancy;
       end
       model.enable_previous = ring_enable[index];
+      if (index == 0) beat_sequence_number = model.sequence_number;
       if (!produced) continue;
       model.produced++;
       room = ring_size[index] > 1 &&
@@ -330,16 +570,36 @@ module tb_record_writer;
       if (ring_enable[index] && !drain && !clear && model.occupancy < model.depth && room) begin
         logic [31:0] words[$];
         if (index == 0) beat_record(beat, model.sequence_number, words);
-        else event_words(event_record, model.sequence_number, words);
+        else if (index == 1) event_words(event_record, model.sequence_number, words);
+        else begin
+          current_snippet = offer_header;
+          current_snippet.slot = model.reserve;
+          current_snippet.sequence_number = model.sequence_number;
+          current_snippet.last_grant = cycle;
+          snippets_admitted++;
+          for (int word = 0; word < SnippetWords; word++) words.push_back(32'hX);
+        end
+        if (index < 2) begin
+          watches.push_back('{index, model.reserve, 0, 0, 0, cycle});
+          if (rings[0].occupancy + rings[1].occupancy == 0) watched_idle++;
+          else watched_queued++;
+        end else begin
+          published_snippets[model.reserve] = current_snippet;
+          snippet_pops = 0;
+        end
         model.expected[model.reserve] = words;
         model.covered[model.reserve] = 0;
         model.slot_failed[model.reserve] = 0;
+        model.issued[model.reserve] = 0;
         model.reserve = model.next(model.reserve, ring_size[index]);
         model.occupancy++;
         model.accepted++;
       end else begin
         if (ring_enable[index] && !room) model.room_drops++;
-        if (ring_enable[index] && room && model.occupancy >= model.depth) model.full_drops++;
+        if (ring_enable[index] && room && model.occupancy >= model.depth) begin
+          model.full_drops++;
+          if (index == 2) snippet_held_drops++;
+        end
         model.drops++;
         model.total_drops++;
         dropped = 1;
@@ -348,27 +608,109 @@ module tb_record_writer;
     end
   endtask
 
-  // Data beats sent, and the FIFO entry each record frees
-  task automatic model_w_beat();
-    if (!(axi_req.w_valid && axi_rsp.w_ready)) return;
-    w_queue.push_back('{axi_req.w.data, axi_req.w.strb, axi_req.w.last});
-    if (w_words_left == 0) begin
-      logic [7:0] record_type;
-      record_type = axi_req.w.data[23:16];
-      if (record_type == 8'd1) w_ring = 0;
-      else if (record_type == 8'd2) w_ring = 1;
-      else begin
-        fail($sformatf("record starts with type %0d", record_type));
-        w_ring = 0;
+  // Address bursts as they are first presented, so data can be matched to them
+  task automatic model_aw_issue();
+    int ring;
+    int unsigned slot;
+    int unsigned word;
+    if (axi_req.aw_valid && !aw_waiting) begin
+      burst_t burst;
+      burst.address = axi_req.aw.addr;
+      burst.beats   = int'(axi_req.aw.len) + 1;
+      issued_queue.push_back(burst);
+      if (locate(burst.address, ring, slot, word)) begin
+        if (!rings[ring].issued.exists(slot)) rings[ring].issued[slot] = 0;
+        rings[ring].issued[slot] += burst.beats;
       end
-      w_words_left = RingWords[w_ring];
     end
-    if (axi_req.w.strb != 4'hF) begin
-      fail($sformatf("write strobe 0x%0h", axi_req.w.strb));
+    aw_waiting = axi_req.aw_valid && !axi_rsp.aw_ready;
+  endtask
+
+  // Data beats sent, the strobe rule and the FIFO entry each record frees
+  task automatic model_w_beat();
+    int ring;
+    int unsigned slot;
+    int unsigned word;
+    bit known;
+    longint unsigned beat_burst;
+    if (!axi_req.w_valid) begin
+      w_waiting = 0;
+      return;
     end
-    w_words_left--;
-    if (w_words_left == 0) begin
-      rings[w_ring].occupancy--;
+    if (issued_queue.size() == 0) begin
+      fail("data beat without an address burst");
+      w_waiting = !axi_rsp.w_ready;
+      return;
+    end
+    known = locate(issued_queue[0].address + 32'(4 * w_burst_word), ring, slot, word);
+    if (!known) begin
+      fail($sformatf("data beat for 0x%08h outside every ring", issued_queue[0].address));
+    end
+
+    // Check the strobes when a beat is first presented
+    if (!w_waiting && known) begin
+      bit doomed;
+      doomed = drain && rings[ring].issued.exists(slot) &&
+          rings[ring].issued[slot] < RingWords[ring];
+      if (axi_req.w.strb != (doomed ? 4'h0 : 4'hF)) begin
+        fail($sformatf(
+             "ring %0d slot %0d word %0d strobe 0x%0h, doomed %0d",
+             ring,
+             slot,
+             word,
+             axi_req.w.strb,
+             doomed
+             ));
+      end
+      if (doomed) zero_strobe_beats++;
+    end
+    w_waiting = !axi_rsp.w_ready;
+    if (!axi_rsp.w_ready) return;
+
+    w_queue.push_back('{axi_req.w.data, axi_req.w.strb, axi_req.w.last});
+    if (known) last_word_of[ring] = word;
+    beat_burst = burst_serial;
+    w_burst_word++;
+    if (w_burst_word == issued_queue[0].beats) begin
+      void'(issued_queue.pop_front());
+      w_burst_word = 0;
+      burst_serial++;
+    end
+    if (!known) return;
+
+    if (ring == 2) begin
+      foreach (watches[index]) begin
+        if (cycle > watches[index].since && watches[index].last_burst != beat_burst) begin
+          watches[index].seen++;
+          watches[index].last_burst = beat_burst;
+        end
+      end
+    end
+    if (ring < 2 && word == RingWords[ring] - 1) begin
+      rings[ring].occupancy--;
+      if (ring < 2) begin
+        for (int index = 0; index < watches.size(); index++) begin
+          if (watches[index].ring == ring && watches[index].slot == slot) begin
+            if (!watches[index].exempt && watches[index].seen > 1) begin
+              fail(
+                  $sformatf(
+                  "ring %0d slot %0d waited for %0d snippet bursts", ring, slot, watches[index].seen
+                  ));
+            end
+            if (!watches[index].exempt && watches[index].seen > max_snippet_bursts_ahead) begin
+              max_snippet_bursts_ahead = watches[index].seen;
+            end
+            watches.delete(index);
+            break;
+          end
+        end
+
+        // The records still waiting count again from this one
+        foreach (watches[index]) begin
+          watches[index].seen = 0;
+          watches[index].last_burst = 0;
+        end
+      end
     end
   endtask
 
@@ -445,12 +787,15 @@ module tb_record_writer;
     if (!(axi_rsp.b_valid && axi_req.b_ready)) return;
     response = b_queue.pop_front();
     outstanding--;
-    if (response.resp != AxiRespOkay) error_responses++;
     if (!locate(response.address, ring, slot, word)) begin
       fail($sformatf("response for 0x%08h outside every ring", response.address));
       return;
     end
     model = rings[ring];
+    if (response.resp != AxiRespOkay) begin
+      error_responses++;
+      model.error_responses++;
+    end
     if (!model.covered.exists(slot)) begin
       fail($sformatf("ring %0d burst for slot %0d that holds no record", ring, slot));
       return;
@@ -476,9 +821,9 @@ module tb_record_writer;
   endtask
 
   // Publication seen at the head
-  task automatic model_publish(output bit [ModelRings-1:0] latched);
+  task automatic model_publish(output bit [NumRings-1:0] latched);
     latched = '0;
-    for (int index = 0; index < ModelRings; index++) begin
+    for (int index = 0; index < NumRings; index++) begin
       ring_model   model;
       int unsigned slot;
       model = rings[index];
@@ -504,8 +849,17 @@ module tb_record_writer;
         model.error_index = slot;
         latched[index] = 1'b1;
         model.published_failed++;
+        if (index == 2) snippets_failed++;
       end else begin
         logic [31:0] address;
+        if (index == 2 && published_snippets.exists(slot)) begin
+          snippet_model snippet;
+          snippet = published_snippets[slot];
+          if (!snippet.finished) begin
+            fail($sformatf("snippet in slot %0d published before its reads finished", slot));
+          end
+          if (snippet.truncated) snippets_truncated++;
+        end
         address = ring_base[index] + 32'(slot * model.words * 4);
         foreach (model.expected[slot][word]) begin
           logic [31:0] got;
@@ -522,10 +876,92 @@ module tb_record_writer;
           end
         end
       end
+      if (index == 2) snippets_published++;
       model.published++;
       model.head = model.next(model.head, ring_size[index]);
     end
   endtask
+
+  // Snippet reads as the lifting engine grants them
+  task automatic model_reads();
+    snippet_model snippet;
+    int unsigned lead;
+    int unsigned sample;
+    longint unsigned tick;
+    longint unsigned behind;
+    if (snippet_word_valid) begin
+      fifo_words++;
+      if (fifo_words > max_fifo_words) max_fifo_words = fifo_words;
+      if (fifo_words > SnippetFifoWords)
+        fail($sformatf("%0d snippet words in the FIFO", fifo_words));
+    end
+    if (!(read_req && read_gnt)) return;
+    snippet_grants++;
+    snippet = current_snippet;
+    if (snippet == null || snippet.finished || snippet.dropped) begin
+      fail("history read with no snippet being read");
+      return;
+    end
+    if (cycle - snippet.last_grant > snippet.longest_gap) begin
+      snippet.longest_gap = cycle - snippet.last_grant;
+      if (snippet.longest_gap > longest_read_gap) longest_read_gap = snippet.longest_gap;
+    end
+    snippet.last_grant = cycle;
+    lead = snippet.reads / 256;
+    sample = snippet.reads % 256;
+    tick = (snippet.start + sample) & TickMask;
+    if (read_lead != 2'(lead) || read_addr != 12'(tick)) begin
+      fail($sformatf(
+           "read %0d of lead %0d at 0x%03h, expected lead %0d at 0x%03h",
+           snippet.reads,
+           read_lead,
+           read_addr,
+           lead,
+           12'(tick)
+           ));
+    end
+    behind = (newest - tick) & TickMask;
+    if (newest_valid && behind < 64'h8000_0000_0000 && behind >= HistoryTicks) begin
+      snippet.truncated = 1;
+      snippet.intact = snippet.reads / 2;
+      truncated_model = (truncated_model < 16'hFFFF) ? truncated_model + 1 : truncated_model;
+    end else begin
+      snippet.reads++;
+    end
+    if (snippet.truncated || snippet.reads == SnippetReads) begin
+      logic [31:0] words[$];
+      snippet.finished = 1;
+      snippet_words(snippet, words);
+      rings[2].expected[snippet.slot] = words;
+    end
+  endtask
+
+  // Lifting engine history: sample writes, grants and returned words
+  always @(posedge clk) begin
+    if (strobe_previous) ram_tick[strobe_tick_previous[11:0]] = strobe_tick_previous;
+    read_rvalid <= read_req && read_gnt;
+    if (read_req && read_gnt) begin
+      read_rdata <= {23'($urandom), sample_of(read_lead, ram_tick[read_addr])};
+    end
+    strobe_previous <= tick_valid;
+    strobe_tick_previous <= tick_index;
+    if (tick_valid) lift_busy <= 31;
+    else if (lift_busy != 0) lift_busy <= lift_busy - 1;
+    grant_ok   <= ($urandom_range(0, 99) < grant_rate);
+
+    // Strobe a tick every few cycles
+    tick_valid <= 1'b0;
+    if (tick_wait + 1 >= tick_spacing) begin
+      tick_wait  <= 0;
+      tick_valid <= 1'b1;
+      tick_index <= tick_t'(next_tick);
+      next_tick = (next_tick + 1) & TickMask;
+    end else begin
+      tick_wait <= tick_wait + 1;
+    end
+  end
+
+  assign read_gnt = read_req && grant_ok && (lift_busy == 0) && !clear;
 
   // Cycle model, run on the values present before each edge
   always @(posedge clk) begin
@@ -533,36 +969,62 @@ module tb_record_writer;
     if (rst_n && model_on) begin
       bit dropped;
       bit failed_completion;
-      bit [ModelRings-1:0] latched;
+      bit [NumRings-1:0] latched;
+      int unsigned beat_sequence_number;
       compare_state();
 
       // Counter clears come before this edge's increments
-      for (int index = 0; index < ModelRings; index++) begin
+      for (int index = 0; index < NumRings; index++) begin
         if (drops_clear[index]) rings[index].drops = 0;
         if (failed_clear[index]) rings[index].failed = 0;
       end
 
-      model_arrivals(dropped);
+      model_arrivals(dropped, beat_sequence_number);
+      model_policy(beat_sequence_number);
       if (clear) begin
-        for (int index = 0; index < ModelRings; index++) begin
+        for (int index = 0; index < NumRings; index++) begin
           if (rings[index].occupancy != 0) dropped = 1;
           rings[index].drops += rings[index].occupancy;
           rings[index].total_drops += rings[index].occupancy;
+          if (index == 2) begin
+            rings[index].drops -= snippet_discarding;
+            rings[index].total_drops -= snippet_discarding;
+            snippet_clear_drops += rings[index].occupancy - snippet_discarding;
+          end
           rings[index].occupancy = 0;
           rings[index].reserve   = rings[index].complete;
         end
-        w_words_left = 0;
+        if (current_snippet != null) current_snippet.dropped = 1;
+        current_snippet = null;
+        fifo_words = 0;
+        w_burst_word = 0;
+        snippet_pops = 0;
+        snippet_discarding = 0;
+        watches.delete();
+      end else if (snippet_word_taken) begin
+        // A snippet is held until its last word leaves the FIFO, sent or discarded
+        if (fifo_words == 0) fail("snippet word taken from an empty FIFO");
+        else fifo_words--;
+        snippet_pops++;
+        if (snippet_pops == SnippetWords) begin
+          if (rings[2].occupancy == 0) fail("snippet words with no snippet held");
+          else rings[2].occupancy--;
+          snippet_pops = 0;
+          snippet_discarding = 0;
+        end
       end
 
       // Records left from before an enable leave the FIFO as drops
       if (ring_drop && !dropped) begin
-        for (int index = 0; index < ModelRings; index++) begin
+        for (int index = 0; index < NumRings; index++) begin
           if (!dropped && rings[index].stale != 0) begin
             rings[index].stale--;
-            rings[index].occupancy--;
+            if (index == 2) snippet_discarding = 1;
+            else rings[index].occupancy--;
             rings[index].drops++;
             rings[index].total_drops++;
             stale_discards++;
+            if (index == 2) snippet_discards++;
             dropped = 1;
           end
         end
@@ -571,10 +1033,18 @@ module tb_record_writer;
         fail($sformatf("drop pulse %0d, model %0d", ring_drop, dropped));
       end
 
+      // Exempt records whose own ring holds them for a failed record
+      foreach (watches[index]) begin
+        int ring;
+        ring = watches[index].ring;
+        if (rings[ring].failed_waiting(ring_size[ring])) watches[index].exempt = 1;
+      end
+
+      model_aw_issue();
       model_w_beat();
       model_aw();
       model_publish(latched);
-      for (int index = 0; index < ModelRings; index++) begin
+      for (int index = 0; index < NumRings; index++) begin
         if (error_clear[index] && !latched[index]) rings[index].error_valid = 0;
       end
       model_b(failed_completion);
@@ -582,9 +1052,10 @@ module tb_record_writer;
         fail($sformatf("error pulse %0d, model %0d", ring_error, failed_completion));
       end
       memory_write();
+      model_reads();
 
       // Saturate the model counters like the 32-bit registers
-      for (int index = 0; index < ModelRings; index++) begin
+      for (int index = 0; index < NumRings; index++) begin
         if (rings[index].drops > 32'hFFFF_FFFF) rings[index].drops = 32'hFFFF_FFFF;
         if (rings[index].failed > 32'hFFFF_FFFF) rings[index].failed = 32'hFFFF_FFFF;
       end
@@ -601,6 +1072,13 @@ module tb_record_writer;
     end else begin
       memory_b_valid <= 1'b0;
       memory_b_resp  <= AxiRespOkay;
+      offer_next = 0;
+    end
+
+    // Newest tick written before the next cycle
+    if (tick_valid && rst_n) begin
+      newest = tick_index;
+      newest_valid = 1;
     end
   end
 
@@ -618,14 +1096,24 @@ module tb_record_writer;
     end
   end
 
-  // Memory ready stalls
+  // Memory ready stalls, with long data stalls in the snippet tests
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       memory_aw_ready <= 1'b0;
-      memory_w_ready  <= 1'b0;
+      memory_w_ready <= 1'b0;
+      stall_left <= 0;
     end else begin
       memory_aw_ready <= ($urandom_range(0, 99) < aw_ready_rate);
-      memory_w_ready  <= ($urandom_range(0, 99) < w_ready_rate);
+      if (stall_left != 0) begin
+        stall_left <= stall_left - 1;
+        memory_w_ready <= 1'b0;
+      end else if (traffic_on && stall_rate > 0 && $urandom_range(0, 99999) < stall_rate) begin
+        stall_left <= $urandom_range(stall_min, stall_max);
+        stalls <= stalls + 1;
+        memory_w_ready <= 1'b0;
+      end else begin
+        memory_w_ready <= ($urandom_range(0, 99) < w_ready_rate);
+      end
     end
   end
 
@@ -639,11 +1127,18 @@ module tb_record_writer;
 
   // Producers
   always @(posedge clk) begin
+    request <= 1'b0;
     if (rst_n && traffic_on) begin
       beat_valid <= ($urandom_range(0, 999) < beat_rate) || force_beat;
       beat <= random_beat();
       event_valid <= ($urandom_range(0, 999) < event_rate) || force_event;
       event_record <= random_event();
+      pre_fiducial <= 8'($urandom_range(90, 135));
+      if (snippets_on && $urandom_range(0, 99999) < request_rate) request <= 1'b1;
+      if (snippets_on && $urandom_range(0, 99999) < 20) begin
+        class_mask <= NumClasses'($urandom);
+        every <= 8'($urandom_range(0, 4));
+      end
     end else begin
       beat_valid  <= 1'b0;
       event_valid <= 1'b0;
@@ -656,7 +1151,7 @@ module tb_record_writer;
     failed_clear <= '0;
     error_clear  <= '0;
     if (rst_n && software_on) begin
-      for (int index = 0; index < ModelRings; index++) begin
+      for (int index = 0; index < NumRings; index++) begin
         if (ring_tail[index] != ring_head[index] && $urandom_range(0, 999) < read_rate) begin
           int unsigned available;
           int unsigned step;
@@ -685,7 +1180,18 @@ module tb_record_writer;
     int unsigned word;
     if (!(axi_req.aw_valid && axi_rsp.aw_ready)) return 0;
     if (!locate(axi_req.aw.addr, ring, slot, word)) return 0;
-    return (word + int'(axi_req.aw.len) + 1 < RingWords[ring]) && ($urandom_range(0, 3) == 0);
+    if (word + int'(axi_req.aw.len) + 1 >= RingWords[ring]) return 0;
+    if (ring == 2) return $urandom_range(0, 999) < snippet_drain_rate;
+    return $urandom_range(0, 3) == 0;
+  endfunction
+
+  // A held snippet with some of its bursts issued and some not
+  function automatic bit snippet_in_flight();
+    int unsigned issued;
+    if (rings[2].occupancy == 0 || current_snippet == null) return 0;
+    if (!rings[2].issued.exists(current_snippet.slot)) return 0;
+    issued = rings[2].issued[current_snippet.slot];
+    return issued != 0 && issued < SnippetWords;
   endfunction
 
   // Soft reset drain as the registers run it
@@ -701,6 +1207,7 @@ module tb_record_writer;
                   0, 99999
               ) < drain_rate)) begin
             if (axi_req.w_valid || outstanding != 0) drains_mid_burst++;
+            if (snippet_in_flight()) drains_in_snippet++;
             drain <= 1'b1;
             drain_state <= 1;
             drain_cycles <= 0;
@@ -715,7 +1222,7 @@ module tb_record_writer;
           end
           if (drained) begin
             if (aw_queue.size() != 0 || w_queue.size() != 0 || b_queue.size() != 0 ||
-                outstanding != 0) begin
+                outstanding != 0 || issued_queue.size() != 0) begin
               fail($sformatf(
                    "drained with %0d bursts, %0d beats, %0d responses open",
                    aw_queue.size(),
@@ -723,7 +1230,11 @@ module tb_record_writer;
                    b_queue.size()
                    ));
             end
-            if (w_words_left != 0) drains_cutting_record++;
+            for (int index = 0; index < NumRings; index++) begin
+              if (rings[index].occupancy != 0 && last_word_of[index] != RingWords[index] - 1) begin
+                drains_cutting_record++;
+              end
+            end
             clear <= 1'b1;
             drain_state <= 2;
           end
@@ -753,9 +1264,19 @@ module tb_record_writer;
     drain_rate = 0;
     traffic_cycles = 20000;
     write_bursts = 4'(DefaultCfg.WriteBursts);
+    snippets_on = 0;
+    tick_spacing = 200;
+    grant_rate = 70;
+    stall_rate = 0;
+    stall_min = 200;
+    stall_max = 800;
+    request_rate = 0;
+    near_horizon_rate = 0;
+    snippet_drain_rate = 0;
     ring_size = '0;
     ring_size[0] = 16'd16;
     ring_size[1] = 16'd8;
+    ring_size[2] = 16'd8;
     case (test_name)
       "basic": ;
       "random": begin
@@ -838,6 +1359,78 @@ module tb_record_writer;
         error_rate = 20;
         traffic_cycles = 20000;
       end
+      "snippet_stall": begin
+        snippets_on = 1;
+        beat_rate = 3;
+        event_rate = 3;
+        aw_ready_rate = 90;
+        w_ready_rate = 90;
+        b_delay_max = 10;
+        stall_rate = 150;
+        request_rate = 10;
+        traffic_cycles = 200000;
+      end
+      "snippet_full": begin
+        snippets_on = 1;
+        ring_size[2] = 16'd3;
+        beat_rate = 4;
+        event_rate = 4;
+        read_rate = 2;
+        request_rate = 10;
+        traffic_cycles = 120000;
+      end
+      "snippet_truncate": begin
+        snippets_on = 1;
+        tick_spacing = 40;
+        beat_rate = 2;
+        event_rate = 2;
+        aw_ready_rate = 90;
+        w_ready_rate = 90;
+        stall_rate = 100;
+        stall_min = 100;
+        stall_max = 1500;
+        near_horizon_rate = 60;
+        traffic_cycles = 200000;
+      end
+      "snippet_busy": begin
+        snippets_on = 1;
+        beat_rate = 25;
+        event_rate = 20;
+        aw_ready_rate = 50;
+        w_ready_rate = 50;
+        b_delay_max = 40;
+        error_rate = 5;
+        read_rate = 60;
+        error_clear_rate = 100;
+        grant_rate = 40;
+        request_rate = 20;
+        traffic_cycles = 150000;
+      end
+      "snippet_enable": begin
+        snippets_on = 1;
+        beat_rate = 4;
+        event_rate = 4;
+        aw_ready_rate = 80;
+        w_ready_rate = 80;
+        b_delay_max = 10;
+        request_rate = 10;
+        traffic_cycles = 60000;
+      end
+      "snippet_drain": begin
+        snippets_on = 1;
+        beat_rate = 20;
+        event_rate = 10;
+        aw_ready_rate = 60;
+        w_ready_rate = 50;
+        b_delay_max = 30;
+        error_rate = 10;
+        read_rate = 100;
+        error_clear_rate = 100;
+        drain_rate = 5;
+        snippet_drain_rate = 20;
+        request_rate = 10;
+        traffic_cycles = 150000;
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
@@ -850,11 +1443,25 @@ module tb_record_writer;
     @(negedge clk);
     rst_n = 1'b0;
     aw_queue.delete();
+    issued_queue.delete();
     w_queue.delete();
     b_queue.delete();
-    outstanding  = 0;
-    w_words_left = 0;
-    for (int index = 0; index < ModelRings; index++) begin
+    watches.delete();
+    outstanding = 0;
+    w_burst_word = 0;
+    aw_waiting = 0;
+    w_waiting = 0;
+    fifo_words = 0;
+    snippet_pops = 0;
+    snippet_discarding = 0;
+    beat_counter = 0;
+    request_pending = 0;
+    offer_next = 0;
+    newest_valid = 0;
+    truncated_model = 0;
+    if (current_snippet != null) current_snippet.dropped = 1;
+    current_snippet = null;
+    for (int index = 0; index < NumRings; index++) begin
       rings[index] = new(index, RingWords[index], FifoDepths[index]);
       rings[index].restart();
     end
@@ -868,10 +1475,10 @@ module tb_record_writer;
     @(posedge clk);
     ring_base[0] <= 32'h0000_0F10;
     ring_base[1] <= 32'h0002_0FF8;
-    ring_base[2] <= 32'h0004_0000;
+    ring_base[2] <= 32'h0004_0A00;
     ring_tail <= '0;
     @(posedge clk);
-    ring_enable <= 3'b011;
+    ring_enable <= snippets_on ? 3'b111 : 3'b011;
   endtask
 
   // Wait until the event ring holds nothing in flight
@@ -956,6 +1563,24 @@ module tb_record_writer;
     beat_rate   = 30;
   endtask
 
+  // Enable the snippet ring again right after each of five admissions
+  task automatic snippet_enable_sequence();
+    for (int round = 0; round < 5; round++) begin
+      int unsigned admitted;
+      repeat (5000) @(posedge clk);
+      admitted = snippets_admitted;
+      while (snippets_admitted == admitted) @(posedge clk);
+      $display("%0d enable the snippet ring again with a snippet held and unstarted", cycle);
+      software_on = 0;
+      ring_enable[2] <= 1'b0;
+      @(posedge clk);
+      ring_enable[2] <= 1'b1;
+      ring_tail[2]   <= '0;
+      @(posedge clk);
+      software_on = 1;
+    end
+  endtask
+
   // Run out the traffic and wait for every record to settle
   task automatic finish_traffic();
     int wait_cycles;
@@ -964,30 +1589,32 @@ module tb_record_writer;
     error_clear_rate = 200;
     read_rate = 500;
     wait_cycles = 0;
-    while (wait_cycles < 20000) begin
+    while (wait_cycles < 40000) begin
       bit settled;
       @(posedge clk);
       wait_cycles++;
       settled = (drain_state == 0) && aw_queue.size() == 0 && w_queue.size() == 0 &&
           b_queue.size() == 0 && outstanding == 0;
-      for (int index = 0; index < ModelRings; index++) begin
+      for (int index = 0; index < NumRings; index++) begin
         settled &= rings[index].occupancy == 0 && rings[index].head == rings[index].reserve;
       end
       if (settled) break;
     end
-    if (wait_cycles >= 20000) fail("records did not settle");
+    if (wait_cycles >= 40000) fail("records did not settle");
     repeat (20) @(posedge clk);
   endtask
 
   // Account for every record produced
   task automatic final_checks();
-    for (int index = 0; index < ModelRings; index++) begin
+    int unsigned rings_checked;
+    rings_checked = snippets_on ? NumRings : 2;
+    for (int index = 0; index < NumRings; index++) begin
       ring_model model;
       model = rings[index];
       $display(
-          "ring %0d: %0d produced, %0d published (%0d failed), %0d dropped (%0d for room, %0d for a full FIFO), %0d cycles held",
+          "ring %0d: %0d produced, %0d published (%0d failed), %0d dropped (%0d for room, %0d for a full FIFO), %0d cycles held, %0d error responses",
           index, model.produced, model.published, model.published_failed, model.total_drops,
-          model.room_drops, model.full_drops, model.held_cycles);
+          model.room_drops, model.full_drops, model.held_cycles, model.error_responses);
       if (model.produced != model.published + model.total_drops) begin
         fail($sformatf(
              "ring %0d produced %0d, published %0d, dropped %0d",
@@ -997,12 +1624,29 @@ module tb_record_writer;
              model.total_drops
              ));
       end
-      if (model.published == 0) fail($sformatf("ring %0d published nothing", index));
+      if (index < rings_checked && model.published == 0) begin
+        fail($sformatf("ring %0d published nothing", index));
+      end
     end
+    if (!snippets_on && rings[2].produced != 0) fail("snippet offered with the policy off");
     $display(
         "%0d error responses, %0d bursts ending on a 4 KB boundary, %0d bursts outstanding at most (limit %0d), %0d drains, %0d tail writes with a head update",
         error_responses, page_splits, max_outstanding, burst_limit, drains_done, tail_with_head);
     if (page_splits == 0) fail("no burst was split at a 4 KB boundary");
+    if (snippets_on) begin
+      $display(
+          "snippets: %0d admitted, %0d published (%0d truncated, %0d failed), %0d dropped while one was held, %0d dropped by clear",
+          snippets_admitted, snippets_published, snippets_truncated, snippets_failed,
+          snippet_held_drops, snippet_clear_drops);
+      $display(
+          "%0d history reads, %0d snippet words in the FIFO at most, longest pause between reads %0d cycles, %0d stalls",
+          snippet_grants, max_fifo_words, longest_read_gap, stalls);
+      $display(
+          "%0d beat and event records watched from an idle writer, %0d behind other records, at most %0d snippet bursts ahead of one, %0d zero-strobe beats",
+          watched_idle, watched_queued, max_snippet_bursts_ahead, zero_strobe_beats);
+      if (snippets_published == 0) fail("no snippet published");
+      if (watched_idle == 0) fail("no record arrived at an idle writer");
+    end
     case (test_name)
       "random": begin
         if (tail_with_head == 0) fail("no tail write in a head update cycle");
@@ -1043,6 +1687,39 @@ module tb_record_writer;
         if (drains_mid_burst == 0) fail("no drain started with a burst open");
         if (drains_cutting_record == 0) fail("no drain left a record partly written");
       end
+      "snippet_stall": begin
+        if (max_fifo_words < 17) fail("the snippet FIFO never filled past one burst");
+        if (longest_read_gap < 200) fail("history reads never paused for a stall");
+        if (stalls < 10) fail("fewer than ten long data stalls");
+      end
+      "snippet_full": begin
+        if (rings[2].room_drops == 0) fail("no snippet dropped for room");
+        if (snippet_held_drops == 0) fail("no snippet dropped while one was held");
+      end
+      "snippet_truncate": begin
+        if (snippets_truncated < 3) fail("fewer than three truncated snippets published");
+        if (snippets_published < snippets_truncated + 3) fail("fewer than three whole snippets");
+      end
+      "snippet_busy": begin
+        for (int index = 0; index < NumRings; index++) begin
+          if (rings[index].error_responses == 0) begin
+            fail($sformatf("no error response on ring %0d", index));
+          end
+        end
+        if (snippets_failed == 0) fail("no failed snippet published");
+      end
+      "snippet_enable": begin
+        if (snippet_discards != 5) begin
+          fail($sformatf("%0d held snippets discarded after an enable, expected 5", snippet_discards
+               ));
+        end
+      end
+      "snippet_drain": begin
+        $display("%0d drains, %0d with a snippet burst in flight", drains_done, drains_in_snippet);
+        if (drains_in_snippet < 3) fail("fewer than three drains with a snippet burst in flight");
+        if (zero_strobe_beats == 0) fail("no beat sent with zero strobes");
+        if (snippet_clear_drops == 0) fail("no snippet dropped by a soft reset");
+      end
       default: ;
     endcase
   endtask
@@ -1053,6 +1730,7 @@ module tb_record_writer;
     force_beat = 0;
     force_event = 0;
     stale_discards = 0;
+    snippet_discards = 0;
     reset_edges = 0;
     max_outstanding = 0;
     page_splits = 0;
@@ -1060,25 +1738,52 @@ module tb_record_writer;
     drains_done = 0;
     drains_mid_burst = 0;
     drains_cutting_record = 0;
+    drains_in_snippet = 0;
     error_responses = 0;
-    w_ring = 0;
     traffic_on = 0;
     software_on = 0;
     model_on = 0;
+    stalls = 0;
+    burst_serial = 1;
     rst_n = 1'b0;
     beat_valid = 1'b0;
     event_valid = 1'b0;
     ring_enable = '0;
     ring_base = '0;
     ring_tail = '0;
+    class_mask = '0;
+    every = '0;
+    request = 1'b0;
+    pre_fiducial = 8'd110;
+    tick_valid = 1'b0;
+    tick_index = '0;
+    tick_wait = 0;
+    lift_busy = 0;
+    grant_ok = 1'b0;
+    strobe_previous = 1'b0;
+    strobe_tick_previous = 0;
+    read_rvalid = 1'b0;
+    read_rdata = '0;
+    newest = FirstTick - 1;
+    newest_valid = 0;
+    next_tick = FirstTick;
+    for (int unsigned index = 0; index < HistoryTicks; index++) begin
+      longint unsigned tick;
+      tick = FirstTick - HistoryTicks + index;
+      ram_tick[tick[11:0]] = tick;
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     $display("tb_record_writer test %s", test_name);
     configure();
+    if (snippets_on) begin
+      class_mask = 5'b00101;
+      every = 8'd3;
+    end
     hard_reset();
     model_on = 1;
     enable_rings();
     traffic_on  = 1;
-    software_on = (test_name != "full_ring");
+    software_on = (test_name != "full_ring" && test_name != "snippet_full");
 
     if (test_name == "reset") begin
       // Reset in mid-traffic, then produce in the first cycle after it
@@ -1098,6 +1803,7 @@ module tb_record_writer;
     end
 
     if (test_name == "enable") enable_sequence();
+    if (test_name == "snippet_enable") snippet_enable_sequence();
 
     // Start the counters just below saturation
     if (test_name == "full_ring" || test_name == "errors") begin
@@ -1114,9 +1820,13 @@ module tb_record_writer;
 
     for (int done = 0; done < traffic_cycles; done += 5000) begin
       repeat (5000) @(posedge clk);
-      $display("%0d cycles: ring 0 %0d published, ring 1 %0d published, %0d errors so far",
-               done + 5000, rings[0].published, rings[1].published, errors);
-      if (test_name == "full_ring" && done + 5000 >= traffic_cycles / 2) software_on = 1;
+      $display(
+          "%0d cycles: ring 0 %0d published, ring 1 %0d published, ring 2 %0d published, %0d errors so far",
+          done + 5000, rings[0].published, rings[1].published, rings[2].published, errors);
+      if ((test_name == "full_ring" || test_name == "snippet_full") &&
+          done + 5000 >= traffic_cycles / 2) begin
+        software_on = 1;
+      end
     end
     finish_traffic();
     final_checks();
