@@ -506,6 +506,10 @@ Ports
      - out
      - 1
      - one-cycle pulse when a commit takes effect
+   * - ``mains_60_o``
+     - out
+     - 1
+     - notch setting of the active bank (1 for 60 Hz), which selects the decimator's timing branch coefficients; it changes in the cycle after ``in_valid_i`` of the tick where a commit takes effect and is 0 after reset
    * - ``in_valid_i``, ``in_i``
      - in
      - 1, ``dec_sample_t``

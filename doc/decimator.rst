@@ -10,6 +10,11 @@ taps, and 4 kHz to 1 kHz with 63 taps that also flattens the passband of the
 CIC and the first stage. The 1 kHz output strobe defines the tick of the whole
 block. The 16 kHz CIC output is also available for the pacer path.
 
+A third pass on the same engine feeds the R-sync timing branch. It filters
+each lead's tick samples with a fixed 21-tap linear-phase FIR that rejects
+the mains frequency and its harmonics. The branch has no high-pass and no
+selectable low-pass, so its delay is 10 ticks at both mains settings.
+
 Every value below is an integer, and the arithmetic is exact. You can
 reproduce every output bit from the captured bits with the formulas on this
 page and the coefficient table.
@@ -72,6 +77,22 @@ Ports
      - out
      - ``dec_sample_t``
      - 24-bit sample and saturated flag per lead
+   * - ``mains_60_i``
+     - in
+     - 1
+     - mains setting of the conditioning engine's active bank, 1 for 60 Hz
+   * - ``timing_valid_o``
+     - out
+     - 1
+     - one cycle per tick, 68 cycles after ``sample_valid_o``
+   * - ``timing_o``
+     - out
+     - ``sample_t [NumLeads-1:0]``
+     - timing branch sample per lead, 24-bit signed
+   * - ``timing_mains_60_o``
+     - out
+     - 1
+     - mains setting that produced ``timing_o``
 
 Every data output holds its value until the next strobe of its valid signal.
 
@@ -121,8 +142,9 @@ in every cycle up to the one before it. A strobe that falls due in the first
 cycle of a stop or a clear therefore still appears, because its value was
 complete a cycle earlier.
 
-``rst_ni`` sets ``cic_o``, ``sample_o`` and ``mod_bit_o`` to zero, and
-``clear_i`` sets ``cic_o`` and ``sample_o`` to zero. While ``run_i`` is low,
+``rst_ni`` sets ``cic_o``, ``sample_o``, ``timing_o``,
+``timing_mains_60_o`` and ``mod_bit_o`` to zero, and ``clear_i`` sets
+``cic_o``, ``sample_o``, ``timing_o`` and ``timing_mains_60_o`` to zero. While ``run_i`` is low,
 ``cic_o`` and ``sample_o`` keep their last values.
 
 CIC
@@ -191,6 +213,85 @@ set. A modulator input whose average stays within :math:`\pm 8/9` of full
 scale (about 0.889) never clips, which covers the stable range of a
 second-order modulator.
 
+Timing branch
+-------------
+
+Each lead's clamped tick sample :math:`y[t]` (the value in ``sample_o``) also
+enters a 32-word ring of its own in the FIR history, and the engine filters it
+once per tick:
+
+.. math::
+
+   u[t] = \left\lfloor \frac{\sum_{k=0}^{20} h_M[k]\, y[t-k] + 2^{19}}{2^{20}} \right\rfloor
+
+Samples before the start of the run are zero, as in the other stages. The
+timing sample of lead :math:`l` is :math:`u[t]` clamped to
+:math:`[-2^{23}, 2^{23}-1]`, and it carries the index of tick :math:`t`, the
+newest sample it contains. The clamp has no flag. The sums are exact in the
+46-bit accumulator, whose largest value is below :math:`2^{43.1}`.
+
+:math:`M` is the mains setting, sampled from ``mains_60_i`` in the cycle after
+the ``sample_valid_o`` strobe of tick :math:`t`, and ``timing_mains_60_o``
+reports it with the sample. Connect ``mains_60_i`` to the conditioning
+engine's ``mains_60_o``. A commit that takes effect at tick :math:`t` then
+applies to the timing sample of tick :math:`t` and to the conditioned sample
+of tick :math:`t` alike. The ring holds tick samples rather than filter
+state, so the first timing sample after a change is already the new set's
+complete output, and the delay does not change.
+
+Both coefficient sets are 18-bit signed, symmetric (:math:`h_M[20-k] =
+h_M[k]`) and sum to exactly :math:`2^{20}`, so the DC gain is one. The 50 Hz
+set is a 20-tap moving sum convolved with (1, 1), which puts zeros on every
+multiple of 50 Hz up to 500 Hz. The 60 Hz set puts unit-circle zero pairs on
+60 to 480 Hz, and its four remaining zeros come from a least-squares fit for
+a flat passband up to 25 Hz. Both are scaled and rounded, and the rounding
+residue goes into the centre tap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - :math:`k`
+     - :math:`h_{50}[k]`
+     - :math:`h_{60}[k]`
+   * - 0
+     - 26,214
+     - -9,403
+   * - 1
+     - 52,429
+     - 15,997
+   * - 2
+     - 52,429
+     - 38,255
+   * - 3
+     - 52,429
+     - 66,823
+   * - 4
+     - 52,429
+     - 67,975
+   * - 5
+     - 52,429
+     - 60,667
+   * - 6
+     - 52,429
+     - 64,414
+   * - 7
+     - 52,429
+     - 61,745
+   * - 8
+     - 52,429
+     - 63,916
+   * - 9
+     - 52,429
+     - 61,996
+   * - 10
+     - 52,426
+     - 63,806
+
+``rtl/rbl_pkg.sv`` gives the length as ``TimingTaps`` (21) and the delay in
+ticks per setting as ``TimingDelay`` (10 at 50 Hz and 10 at 60 Hz). A
+feature at the modulator input therefore reaches the timing sample whose
+index is about 18.81 ticks later.
+
 Timing
 ------
 
@@ -206,12 +307,19 @@ named bit.
      - 2 after bit :math:`32j+31`
    * - ``sample_valid_o`` with :math:`y[t]`
      - 288 after bit :math:`512t+511`
+   * - ``timing_valid_o`` with :math:`u[t]`
+     - 356 after bit :math:`512t+511`
 
 While the filters run, ``cic_valid_o`` strobes every 512 cycles and
 ``sample_valid_o`` every 8,192 cycles. The first tick of a run comes 288
 cycles after its 512th accepted bit. The FIR engine needs 285 cycles for the
-six passes of a tick and is idle when the next CIC sample arrives, so the
-spacing never varies.
+six passes of a tick and starts the three timing passes in the second cycle
+after ``sample_valid_o``. They take 63 cycles, the pipeline three more, and
+``timing_valid_o`` follows exactly 68 cycles after ``sample_valid_o``. The
+engine is idle when the next CIC sample arrives, so the spacing never varies.
+Like the other strobes, ``timing_valid_o`` appears only when the filters ran
+in every cycle up to the one before it. A stop or a clear in the 68 cycles
+after ``sample_valid_o`` therefore drops that tick's timing sample.
 
 The CIC and both FIR stages have linear phase. Their group delay is 4,510
 modulator bits (62 in the CIC, 480 in stage 1, 3,968 in stage 2), which is
@@ -242,6 +350,30 @@ coefficients, relative to the DC gain.
    * - DC gain, bit stream of ones to output
      - 9,437,184
 
+The script also prints the timing sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 50 Hz set
+     - 60 Hz set
+   * - delay
+     - 10 ticks
+     - 10 ticks
+   * - -3 dB corner
+     - 22.10 Hz
+     - 26.76 Hz
+   * - mains and every harmonic up to 500 Hz
+     - below -108.4 dB
+     - below -107.4 dB
+   * - largest gain above 1.1 times the mains frequency
+     - -13.4 dB
+     - -13.0 dB
+   * - white-noise gain
+     - 0.2208
+     - 0.2431
+
 Registers
 ---------
 
@@ -257,9 +389,10 @@ behavioural second-order modulator (or a fixed or random bit source) one cycle
 after every rising edge of ``mod_clk_o``. It checks every captured bit against
 the bit the modulator drove, the 8,192-cycle tick spacing and the saturation
 rules, and logs every accepted bit and output with its cycle. The post-check
-``dv/unit/decimator/check_decimator.py`` recomputes every CIC and tick sample
-bit-exactly from the logged bits with the formulas on this page, checks the
-port timing above and measures tone levels in the output. It also checks that
+``dv/unit/decimator/check_decimator.py`` recomputes every CIC, tick and
+timing sample bit-exactly from the logged bits and mains settings with the
+formulas on this page, checks the port timing above and measures tone levels
+in the output. It also checks that
 the table matches a fresh run of the design script.
 
 .. list-table::
@@ -283,6 +416,18 @@ the table matches a fresh run of the design script.
    * - ``decimator_run_clear``
      - stop in the middle of the stage-2 passes, clear and reset in the middle of a pass, a 700-cycle stop, a clear
      - pass, no output while stopped, six runs each exact from a zero state
+   * - ``decimator_timing_impulse``
+     - 1 ms pulses at 0.5 of full scale every 100 ticks, 650 ticks at 50 Hz, then 650 at 60 Hz
+     - pass, each pulse's centroid 10.0000 ticks later in the timing samples at both settings
+   * - ``decimator_timing_mains50``
+     - 50, 150 and 250 Hz, then 5, 100 and 200 Hz, 1,100 ticks each
+     - pass, harmonics -114.6 to -108.2 dB against the tick samples, 5 Hz at -0.14 dB as designed
+   * - ``decimator_timing_mains60``
+     - 60, 180 and 300 Hz, then 5, 120 and 240 Hz, 1,100 ticks each
+     - pass, harmonics -130.5 to -108.0 dB against the tick samples, 5 Hz at -0.10 dB as designed
+   * - ``decimator_timing_switch``
+     - setting changed 0, 1, 2, 40, 67 and 5,000 cycles after a tick strobe, a clear 30 cycles into the timing passes
+     - pass, every timing sample exact with the setting it reports
 
 Every test is bit-exact against the model. The tests run with a random initial
 state and assertions on. A gate-level run has not been made.

@@ -15,11 +15,14 @@ Block diagram
 ::
 
    mod_data_i --> decimator --1 kHz--> cond_engine --> signal_quality --tick bus--+--> qrs_detector --fiducial, watermark--> beat_tracker
-                     |                                                            |         |                                   |   ^
-                     +--16 kHz (pacer path, not built)                            |         +--> rsync_o                 post    |   | verdict
-                                                                                  +--> lifting_engine (history RAM) <--reads--+   v   |
-                                                                                                                      tree_engine <--nodes-- model_store <--AXI R
-                                                                                            beat_tracker --beat--> record_writer --AXI AW/W/B-->
+                   |  |                                                           |      ^  ^  |                                |   ^
+                   |  +--timing branch--------------------------------------------|------+  |  +--> rsync_o             posts   |   | verdicts
+                   +--16 kHz--> pacer_detector --blanking windows-------------------|---------+                                 v   |
+                                     |                                            +--> lifting_engine (history RAM)      tree_engine <--nodes-- model_store <--AXI R
+                                     |                                                   ^ feature reads, snippet reads
+                                     +--pacer marks--> rhythm <--beat records-- beat_tracker --beat records--> record_writer --AXI AW/W/B-->
+                                                         |                                                     ^   ^
+                                                         +--events---------------------------------------------+   +-- snippet_reader
 
 Units
 -----
@@ -35,7 +38,7 @@ Units
      - APB4 registers, 48-bit tick timebase, interrupts, soft reset sequence
    * - ``u_decimator``
      - ``rbl_decimator``
-     - modulator clock, input capture, CIC per lead, shared FIR engine
+     - modulator clock, input capture, CIC per lead, shared FIR engine for both decimation stages and the timing branch
    * - ``u_cond_engine``
      - ``rbl_cond_engine``
      - delta-operator high-pass, notch and low-pass per lead
@@ -57,6 +60,15 @@ Units
    * - ``u_model_store``
      - ``rbl_model_store``
      - model banks, AXI loader, image checks, bank swap
+   * - ``u_pacer_detector``
+     - ``rbl_pacer_detector``
+     - pacer pulse marks and detector blanking windows from the 16 kHz CIC output
+   * - ``u_rhythm``
+     - ``rbl_rhythm``
+     - heart rate, pause, ventricular run, bigeminy and pacer events
+   * - ``u_snippet_reader``
+     - ``rbl_snippet_reader``
+     - snippet choice and history reads for snippet records
    * - ``u_record_writer``
      - ``rbl_record_writer``
      - AXI write manager and the three rings

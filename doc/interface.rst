@@ -368,12 +368,12 @@ Register map
      - ``PACER_WIDTH``
      - RW
      - see the pacer detector page
-     - [7:0] shortest and [15:8] longest pulse in 16 kHz samples
+     - [7:0] shortest pulse in 16 kHz samples, clamped to at least 1, and [15:8] longest, clamped to at most 40
    * - 0x18C
      - ``PACER_BLANK``
      - RW
      - see the pacer detector page
-     - [7:0] blanking length in ticks
+     - [7:0] blanking length in ticks, clamped to at least 1
    * - 0x190
      - ``PACER_COUNT``
      - RO

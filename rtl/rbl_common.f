@@ -5,3 +5,4 @@ rtl/rbl_ram_sp.sv
 rtl/rbl_fifo.sv
 rtl/rbl_snippet_reader.sv
 rtl/rbl_rhythm.sv
+rtl/rbl_pacer_detector.sv

@@ -20,6 +20,7 @@ module rbl_cond_engine
     output logic                              commit_pending_o,
     output logic         [ CoefDataWidth-1:0] coef_data_o,
     output logic                              committed_o,
+    output logic                              mains_60_o,
     input  logic                              in_valid_i,
     input  dec_sample_t                       in_i,
     output logic                              out_valid_o,
@@ -56,6 +57,8 @@ module rbl_cond_engine
 
   bank_t shadow_q;
   bank_t active_q;
+  logic shadow_mains_60_q;
+  logic active_mains_60_q;
   logic pending_q;
   logic copy;
   logic start;
@@ -134,6 +137,19 @@ module rbl_cond_engine
   end
 
   assign commit_pending_o = pending_q;
+
+  // Follow the notch selection through the shadow and active banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_mains_60_q <= 1'b0;
+      active_mains_60_q <= 1'b0;
+    end else begin
+      if (select_write_i) shadow_mains_60_q <= select_i[3'(SectionNotch)];
+      if (copy) active_mains_60_q <= shadow_mains_60_q;
+    end
+  end
+
+  assign mains_60_o = active_mains_60_q;
 
   // Capture the tick
   always_ff @(posedge clk_i or negedge rst_ni) begin

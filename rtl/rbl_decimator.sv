@@ -16,7 +16,11 @@ module rbl_decimator
     output logic                       cic_valid_o,
     output cic_sample_t                cic_o,
     output logic                       sample_valid_o,
-    output dec_sample_t                sample_o
+    output dec_sample_t                sample_o,
+    input  logic                       mains_60_i,
+    output logic                       timing_valid_o,
+    output sample_t     [NumLeads-1:0] timing_o,
+    output logic                       timing_mains_60_o
 );
 
   localparam int unsigned PhaseWidth = $clog2(ModClockDivide);
@@ -79,16 +83,20 @@ module rbl_decimator
       .value_o    (cic_o)
   );
 
-  // FIR stages for all leads
+  // FIR stages and timing branch for all leads
   rbl_fir_engine u_fir_engine (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .run_i      (run_i),
-      .in_valid_i (cic_valid_o),
-      .in_i       (cic_o),
-      .out_valid_o(sample_valid_o),
-      .out_o      (sample_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .run_i            (run_i),
+      .in_valid_i       (cic_valid_o),
+      .in_i             (cic_o),
+      .mains_60_i       (mains_60_i),
+      .out_valid_o      (sample_valid_o),
+      .out_o            (sample_o),
+      .timing_valid_o   (timing_valid_o),
+      .timing_o         (timing_o),
+      .timing_mains_60_o(timing_mains_60_o)
   );
 
   // Assertions

@@ -1,16 +1,20 @@
-// Shared two-stage decimating FIR engine
+// Shared decimating and timing FIR engine
 
 module rbl_fir_engine
   import rbl_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        clear_i,
-    input  logic        run_i,
-    input  logic        in_valid_i,
-    input  cic_sample_t in_i,
-    output logic        out_valid_o,
-    output dec_sample_t out_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       run_i,
+    input  logic                       in_valid_i,
+    input  cic_sample_t                in_i,
+    input  logic                       mains_60_i,
+    output logic                       out_valid_o,
+    output dec_sample_t                out_o,
+    output logic                       timing_valid_o,
+    output sample_t     [NumLeads-1:0] timing_o,
+    output logic                       timing_mains_60_o
 );
 
   localparam int unsigned FirCoefWidth = 18;
@@ -18,24 +22,31 @@ module rbl_fir_engine
   localparam int unsigned AccWidth = 46;
   localparam int unsigned TapWidth = 6;
   localparam int unsigned LeadWidth = 2;
-  localparam int unsigned Stage1Taps = 31;
-  localparam int unsigned Stage2Taps = 63;
+  localparam int unsigned Stage1Taps = FirStage1Taps;
+  localparam int unsigned Stage2Taps = FirStage2Taps;
   localparam int unsigned Stage1Shift = 16;
   localparam int unsigned Stage2Shift = 18;
-  localparam int unsigned Decimation = 4;
+  localparam int unsigned TimingShift = 20;
+  localparam int unsigned Decimation = FirDecimation;
   localparam int unsigned PhaseWidth = $clog2(Decimation);
 
-  // Per lead, the stage 1 ring fills words 0 to 31 and the stage 2 ring words 32 to 95
+  // Per lead, the stage 1 ring fills words 0 to 31, stage 2 words 32 to 95 and timing 96 to 127
   localparam int unsigned Ring1Words = 32;
   localparam int unsigned Ring2Words = 64;
+  localparam int unsigned Ring3Words = 32;
   localparam int unsigned Ring1Width = $clog2(Ring1Words);
   localparam int unsigned Ring2Width = $clog2(Ring2Words);
-  localparam int unsigned HistoryWords = Ring1Words + Ring2Words;
+  localparam int unsigned Ring3Width = $clog2(Ring3Words);
+  localparam int unsigned Ring2Base = Ring1Words;
+  localparam int unsigned Ring3Base = Ring1Words + Ring2Words;
+  localparam int unsigned HistoryWords = Ring1Words + Ring2Words + Ring3Words;
   localparam int unsigned RamAddrWidth = $clog2(HistoryWords);
+  localparam int unsigned TimingLatency = 3 + NumLeads * TimingTaps + 2;
 
-  typedef enum logic {
-    StageFirst  = 1'b0,
-    StageSecond = 1'b1
+  typedef enum logic [1:0] {
+    StageFirst  = 2'd0,
+    StageSecond = 2'd1,
+    StageTiming = 2'd2
   } stage_e;
 
   typedef logic signed [SampleWidth-1:0] data_t;
@@ -53,9 +64,13 @@ module rbl_fir_engine
   logic [PhaseWidth-1:0] mid_phase_q;
   logic [Ring1Width-1:0] newest1_q;
   logic [Ring2Width-1:0] newest2_q;
+  logic [Ring3Width-1:0] newest3_q;
   logic [Ring1Width-1:0] fill1_q;
   logic [Ring2Width-1:0] fill2_q;
+  logic [Ring3Width-1:0] fill3_q;
   logic second_due_q;
+  logic timing_due_q;
+  logic pass_mains_60_q;
   logic active_q;
   stage_e stage_q;
   lead_t lead_q;
@@ -66,6 +81,7 @@ module rbl_fir_engine
   logic [Ring1Width-1:0] ring1_read;
   logic [Ring1Width-1:0] ring1_write;
   logic [Ring2Width-1:0] ring2_read;
+  logic [Ring3Width-1:0] ring3_read;
 
   // Pipeline
   logic read_valid_q;
@@ -96,6 +112,10 @@ module rbl_fir_engine
   logic [NumLeads-1:0] staged_saturated_q;
   logic out_valid_q;
   dec_sample_t out_q;
+  data_t [NumLeads-1:0] staged_timing_q;
+  logic timing_valid_q;
+  data_t [NumLeads-1:0] timing_q;
+  logic timing_mains_60_q;
 
   // History RAMs
   logic [NumLeads-1:0] ram_req;
@@ -107,18 +127,36 @@ module rbl_fir_engine
   assign running = run_i & ~clear_i;
 
   // Step through taps, then leads, then the second stage when it is due
-  assign last_tap = (stage_q == StageFirst) ? (tap_q == tap_t'(Stage1Taps - 1))
-                                            : (tap_q == tap_t'(Stage2Taps - 1));
+  always_comb begin
+    unique case (stage_q)
+      StageFirst: last_tap = (tap_q == tap_t'(Stage1Taps - 1));
+      StageSecond: last_tap = (tap_q == tap_t'(Stage2Taps - 1));
+      default: last_tap = (tap_q == tap_t'(TimingTaps - 1));
+    endcase
+  end
 
   // Taps behind the first sample of the run read as zero
-  assign tap_live = (stage_q == StageFirst) ? (tap_q < tap_t'(fill1_q)) : (tap_q < tap_t'(fill2_q));
+  always_comb begin
+    unique case (stage_q)
+      StageFirst: tap_live = (tap_q < tap_t'(fill1_q));
+      StageSecond: tap_live = (tap_q < tap_t'(fill2_q));
+      default: tap_live = (tap_q < tap_t'(fill3_q));
+    endcase
+  end
 
   // Ring offsets wrap within their own width
-  assign ring1_read = newest1_q - tap_q[Ring1Width-1:0];
-  assign ring2_read = newest2_q - tap_q[Ring2Width-1:0];
+  assign ring1_read  = newest1_q - tap_q[Ring1Width-1:0];
+  assign ring2_read  = newest2_q - tap_q[Ring2Width-1:0];
+  assign ring3_read  = newest3_q - tap_q[Ring3Width-1:0];
   assign ring1_write = newest1_q + 1'b1;
-  assign read_addr = (stage_q == StageFirst) ? ram_addr_t'(ring1_read)
-                                             : ram_addr_t'(Ring1Words) + ram_addr_t'(ring2_read);
+
+  always_comb begin
+    unique case (stage_q)
+      StageFirst: read_addr = ram_addr_t'(ring1_read);
+      StageSecond: read_addr = ram_addr_t'(Ring2Base) + ram_addr_t'(ring2_read);
+      default: read_addr = ram_addr_t'(Ring3Base) + ram_addr_t'(ring3_read);
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,9 +164,13 @@ module rbl_fir_engine
       mid_phase_q <= '0;
       newest1_q <= '0;
       newest2_q <= '0;
+      newest3_q <= '0;
       fill1_q <= '0;
       fill2_q <= '0;
+      fill3_q <= '0;
       second_due_q <= 1'b0;
+      timing_due_q <= 1'b0;
+      pass_mains_60_q <= 1'b0;
       active_q <= 1'b0;
       stage_q <= StageFirst;
       lead_q <= '0;
@@ -138,9 +180,13 @@ module rbl_fir_engine
       mid_phase_q <= '0;
       newest1_q <= '0;
       newest2_q <= '0;
+      newest3_q <= '0;
       fill1_q <= '0;
       fill2_q <= '0;
+      fill3_q <= '0;
       second_due_q <= 1'b0;
+      timing_due_q <= 1'b0;
+      pass_mains_60_q <= 1'b0;
       active_q <= 1'b0;
       stage_q <= StageFirst;
       lead_q <= '0;
@@ -166,7 +212,25 @@ module rbl_fir_engine
           if (fill2_q != '1) begin
             fill2_q <= fill2_q + 1'b1;
           end
+          // Reserve the timing slot for the tick that this pass completes
+          if (mid_phase_q == '1) begin
+            newest3_q <= newest3_q + 1'b1;
+            if (fill3_q != '1) begin
+              fill3_q <= fill3_q + 1'b1;
+            end
+          end
         end
+      end
+
+      // Start the timing passes in the cycle after the tick strobe, so that a
+      // commit taking effect at this tick has already reached mains_60_i
+      timing_due_q <= out_valid_q;
+      if (timing_due_q) begin
+        active_q <= 1'b1;
+        stage_q <= StageTiming;
+        lead_q <= '0;
+        tap_q <= '0;
+        pass_mains_60_q <= mains_60_i;
       end
 
       // Advance the read sequence
@@ -192,9 +256,10 @@ module rbl_fir_engine
 
   // Coefficient table
   rbl_fir_table u_fir_table (
-      .stage_i(stage_q),
-      .tap_i  (tap_q),
-      .coef_o (coef)
+      .stage_i   (stage_q),
+      .mains_60_i(pass_mains_60_q),
+      .tap_i     (tap_q),
+      .coef_o    (coef)
   );
 
   // Multiply and accumulate
@@ -240,11 +305,11 @@ module rbl_fir_engine
 
   // Round half up, then clamp to the sample range
   always_comb begin
-    if (done_stage_q == StageFirst) begin
-      rounded = (acc_q + (acc_t'(1) <<< (Stage1Shift - 1))) >>> Stage1Shift;
-    end else begin
-      rounded = (acc_q + (acc_t'(1) <<< (Stage2Shift - 1))) >>> Stage2Shift;
-    end
+    unique case (done_stage_q)
+      StageFirst: rounded = (acc_q + (acc_t'(1) <<< (Stage1Shift - 1))) >>> Stage1Shift;
+      StageSecond: rounded = (acc_q + (acc_t'(1) <<< (Stage2Shift - 1))) >>> Stage2Shift;
+      default: rounded = (acc_q + (acc_t'(1) <<< (TimingShift - 1))) >>> TimingShift;
+    endcase
     result_clipped = 1'b0;
     if (rounded > acc_t'({1'b0, {(SampleWidth - 1) {1'b1}}})) begin
       result = {1'b0, {(SampleWidth - 1) {1'b1}}};
@@ -272,7 +337,13 @@ module rbl_fir_engine
                    && done_lead_q == lead_t'(lead)) begin
         ram_req[lead] = 1'b1;
         ram_we[lead] = 1'b1;
-        ram_addr[lead] = ram_addr_t'(Ring1Words) + ram_addr_t'(newest2_q);
+        ram_addr[lead] = ram_addr_t'(Ring2Base) + ram_addr_t'(newest2_q);
+        ram_wdata[lead] = result;
+      end else if (running && done_q && done_stage_q == StageSecond
+                   && done_lead_q == lead_t'(lead)) begin
+        ram_req[lead] = 1'b1;
+        ram_we[lead] = 1'b1;
+        ram_addr[lead] = ram_addr_t'(Ring3Base) + ram_addr_t'(newest3_q);
         ram_wdata[lead] = result;
       end else if (running && active_q && lead_q == lead_t'(lead)) begin
         ram_req[lead] = 1'b1;
@@ -327,11 +398,67 @@ module rbl_fir_engine
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
 
+  // Collect the timing results the same way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_timing_q <= '0;
+      timing_valid_q <= 1'b0;
+      timing_q <= '0;
+      timing_mains_60_q <= 1'b0;
+    end else if (clear_i) begin
+      staged_timing_q <= '0;
+      timing_valid_q <= 1'b0;
+      timing_q <= '0;
+      timing_mains_60_q <= 1'b0;
+    end else begin
+      timing_valid_q <= 1'b0;
+      if (running && done_q && done_stage_q == StageTiming) begin
+        staged_timing_q[done_lead_q] <= result;
+        if (done_lead_q == lead_t'(NumLeads - 1)) begin
+          timing_valid_q <= 1'b1;
+          timing_mains_60_q <= pass_mains_60_q;
+          for (int lead = 0; lead < NumLeads - 1; lead++) begin
+            timing_q[lead] <= staged_timing_q[lead];
+          end
+          timing_q[NumLeads-1] <= result;
+        end
+      end
+    end
+  end
+
+  assign timing_valid_o = timing_valid_q;
+  assign timing_mains_60_o = timing_mains_60_q;
+  for (genvar lead = 0; lead < NumLeads; lead++) begin : g_timing_out
+    assign timing_o[lead] = sample_t'(timing_q[lead]);
+  end
+
   // Assertions
 `ifndef SYNTHESIS
+  typedef logic [$clog2(TimingLatency + 1):0] since_t;
+  since_t since_tick_q;
+
+  // Count cycles from the tick strobe to the timing strobe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_tick_q <= '1;
+    end else if (out_valid_q) begin
+      since_tick_q <= since_t'(1);
+    end else if (since_tick_q != '1) begin
+      since_tick_q <= since_tick_q + 1'b1;
+    end
+  end
+
   a_input_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
     in_valid_i |-> !active_q && !read_valid_q && !product_valid_q && !done_q);
+
+  a_timing_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
+    timing_due_q |-> !active_q && !in_valid_i);
+
+  a_timing_after_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    timing_valid_q |-> since_tick_q == since_t'(TimingLatency));
 
   a_stage1_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
@@ -340,14 +467,20 @@ module rbl_fir_engine
   for (genvar lead = 0; lead < NumLeads; lead++) begin : g_port_check
     a_one_access :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
-      in_valid_i || (done_q && done_stage_q == StageFirst && done_lead_q == lead_t'(lead))
+      in_valid_i || (done_q && done_stage_q != StageTiming && done_lead_q == lead_t'(lead))
       |-> !(active_q && lead_q == lead_t'(lead)));
   end
 
+  // The timing sets reach 2^43.05 at full scale, the decimating stages stay below 2^43
   a_accumulator_headroom :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
-    product_valid_q && !product_first_q |->
+    product_valid_q && !product_first_q && product_stage_q != StageTiming |->
       (acc_q[AccWidth-1] == acc_q[AccWidth-2]) && (acc_q[AccWidth-2] == acc_q[AccWidth-3]));
+
+  a_timing_accumulator_headroom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
+    product_valid_q && !product_first_q && product_stage_q == StageTiming |->
+      acc_q[AccWidth-1] == acc_q[AccWidth-2]);
 `endif
 
 endmodule

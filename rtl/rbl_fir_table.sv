@@ -3,14 +3,16 @@
 module rbl_fir_table #(
     localparam int unsigned CoefWidth = 18
 ) (
-    input  logic                        stage_i,
+    input  logic        [          1:0] stage_i,
+    input  logic                        mains_60_i,
     input  logic        [          5:0] tap_i,
     output logic signed [CoefWidth-1:0] coef_o
 );
 
   always_comb begin
     coef_o = '0;
-    if (!stage_i) begin
+    if (stage_i == 2'd0) begin
+      // Stage 1, 16 kHz to 4 kHz
       unique case (tap_i)
         6'd0: coef_o = 18'sd3;
         6'd1: coef_o = 18'sd33;
@@ -45,7 +47,8 @@ module rbl_fir_table #(
         6'd30: coef_o = 18'sd3;
         default: coef_o = '0;
       endcase
-    end else begin
+    end else if (stage_i == 2'd1) begin
+      // Stage 2, 4 kHz to 1 kHz
       unique case (tap_i)
         6'd0: coef_o = 18'sd9;
         6'd1: coef_o = 18'sd29;
@@ -110,6 +113,58 @@ module rbl_fir_table #(
         6'd60: coef_o = 18'sd63;
         6'd61: coef_o = 18'sd29;
         6'd62: coef_o = 18'sd9;
+        default: coef_o = '0;
+      endcase
+    end else if (!mains_60_i) begin
+      // Timing, 50 Hz mains
+      unique case (tap_i)
+        6'd0: coef_o = 18'sd26214;
+        6'd1: coef_o = 18'sd52429;
+        6'd2: coef_o = 18'sd52429;
+        6'd3: coef_o = 18'sd52429;
+        6'd4: coef_o = 18'sd52429;
+        6'd5: coef_o = 18'sd52429;
+        6'd6: coef_o = 18'sd52429;
+        6'd7: coef_o = 18'sd52429;
+        6'd8: coef_o = 18'sd52429;
+        6'd9: coef_o = 18'sd52429;
+        6'd10: coef_o = 18'sd52426;
+        6'd11: coef_o = 18'sd52429;
+        6'd12: coef_o = 18'sd52429;
+        6'd13: coef_o = 18'sd52429;
+        6'd14: coef_o = 18'sd52429;
+        6'd15: coef_o = 18'sd52429;
+        6'd16: coef_o = 18'sd52429;
+        6'd17: coef_o = 18'sd52429;
+        6'd18: coef_o = 18'sd52429;
+        6'd19: coef_o = 18'sd52429;
+        6'd20: coef_o = 18'sd26214;
+        default: coef_o = '0;
+      endcase
+    end else begin
+      // Timing, 60 Hz mains
+      unique case (tap_i)
+        6'd0: coef_o = -18'sd9403;
+        6'd1: coef_o = 18'sd15997;
+        6'd2: coef_o = 18'sd38255;
+        6'd3: coef_o = 18'sd66823;
+        6'd4: coef_o = 18'sd67975;
+        6'd5: coef_o = 18'sd60667;
+        6'd6: coef_o = 18'sd64414;
+        6'd7: coef_o = 18'sd61745;
+        6'd8: coef_o = 18'sd63916;
+        6'd9: coef_o = 18'sd61996;
+        6'd10: coef_o = 18'sd63806;
+        6'd11: coef_o = 18'sd61996;
+        6'd12: coef_o = 18'sd63916;
+        6'd13: coef_o = 18'sd61745;
+        6'd14: coef_o = 18'sd64414;
+        6'd15: coef_o = 18'sd60667;
+        6'd16: coef_o = 18'sd67975;
+        6'd17: coef_o = 18'sd66823;
+        6'd18: coef_o = 18'sd38255;
+        6'd19: coef_o = 18'sd15997;
+        6'd20: coef_o = -18'sd9403;
         default: coef_o = '0;
       endcase
     end

@@ -58,6 +58,46 @@ package rbl_pkg;
   localparam int unsigned ModClockDivide = 16;
   localparam int unsigned CyclesPerTick = 8192;
 
+  // Decimator filter lengths and the timing branch, delays in ticks per mains setting (50, 60 Hz)
+  localparam int unsigned CicDecimation = 32;
+  localparam int unsigned FirDecimation = 4;
+  localparam int unsigned FirStage1Taps = 31;
+  localparam int unsigned FirStage2Taps = 63;
+  localparam int unsigned TimingTaps = 21;
+  localparam int unsigned TimingDelay[2] = '{(TimingTaps - 1) / 2, (TimingTaps - 1) / 2};
+
+  // Pacer blanking offsets from the decimator kernel, in 16 kHz samples
+  localparam int unsigned SamplesPerTick = FirDecimation * FirDecimation;
+  localparam int unsigned DecimatorCentre =
+      (FirStage1Taps - 1) / 2 + (FirStage2Taps - 1) / 2 * FirDecimation;
+  localparam int unsigned PacerKernelReach = 86;
+  localparam int unsigned PacerOnsetLead = 3;
+
+  // Pacer blanking offsets in ticks after the mark's tick
+  localparam int unsigned PacerBlankStart =
+      (DecimatorCentre - PacerKernelReach - PacerOnsetLead) / SamplesPerTick;
+  localparam int unsigned PacerTimingExtra = TimingTaps - 1;
+
+  // Pacer detector constants, in 16 kHz samples
+  localparam int unsigned PacerRailLevel = 1 << (CicWidth - 3);
+  localparam int unsigned PacerGuardSamples = 64;
+  localparam int unsigned PacerGatherSamples = 3;
+  localparam int unsigned PacerHoldoffSamples = 48;
+  localparam int unsigned PacerWidthMaxLimit = 40;
+
+  // A window can arrive up to 60 samples before its first tick, while the latest window's last
+  // ticks are still on their way, so windows merge across gaps shorter than this plus one tick
+  localparam int unsigned PacerMergeTicks =
+      (SamplesPerTick * (PacerBlankStart + 1) - PacerGatherSamples + SamplesPerTick - 1)
+      / SamplesPerTick + 1;
+
+  // Pacer detector register reset values
+  localparam logic PacerEnableDefault = 1'b1;
+  localparam logic [15:0] PacerSlopeDefault = 16'd2200;
+  localparam logic [7:0] PacerWidthMinDefault = 8'd2;
+  localparam logic [7:0] PacerWidthMaxDefault = 8'd36;
+  localparam logic [7:0] PacerBlankDefault = 8'd24;
+
   // Detector and beat timing, in ticks
   localparam int unsigned ConfirmTicks = 24;
   localparam int unsigned RsyncDelayMin = 24;

@@ -101,11 +101,6 @@ module rbl_regs
 
   localparam logic [23:0] FlatThresholdReset = 24'h00_2000;
   localparam logic [31:0] NoiseThresholdReset = 32'h0006_0000;
-  localparam logic PacerEnableReset = 1'b1;
-  localparam logic [15:0] PacerSlopeReset = 16'd256;
-  localparam logic [7:0] PacerWidthMinReset = 8'd1;
-  localparam logic [7:0] PacerWidthMaxReset = 8'd40;
-  localparam logic [7:0] PacerBlankReset = 8'd40;
 
   typedef enum logic [1:0] {
     SoftIdle,
@@ -545,11 +540,11 @@ module rbl_regs
       pre_fiducial_q <= PreFiducialReset;
       model_address_q <= '0;
       write_bursts_q <= WriteBurstsReset;
-      pacer_enable_q <= PacerEnableReset;
-      pacer_slope_q <= PacerSlopeReset;
-      pacer_width_min_q <= PacerWidthMinReset;
-      pacer_width_max_q <= PacerWidthMaxReset;
-      pacer_blank_q <= PacerBlankReset;
+      pacer_enable_q <= PacerEnableDefault;
+      pacer_slope_q <= PacerSlopeDefault;
+      pacer_width_min_q <= PacerWidthMinDefault;
+      pacer_width_max_q <= PacerWidthMaxDefault;
+      pacer_blank_q <= PacerBlankDefault;
       event_enable_q <= RhythmEnableReset;
       heart_rate_interval_q <= RhythmIntervalReset;
       run_length_q <= RhythmRunLengthReset;
@@ -590,10 +585,12 @@ module rbl_regs
         AddrPacerCtrl: pacer_enable_q <= write_data[0];
         AddrPacerSlope: pacer_slope_q <= write_data[15:0];
         AddrPacerWidth: begin
-          pacer_width_min_q <= write_data[7:0];
-          pacer_width_max_q <= write_data[15:8];
+          pacer_width_min_q <= 8'(clamp(32'(write_data[7:0]), 1, 255));
+          pacer_width_max_q <= 8'(clamp(32'(write_data[15:8]), 0, PacerWidthMaxLimit));
         end
-        AddrPacerBlank: pacer_blank_q <= write_data[7:0];
+        AddrPacerBlank: begin
+          pacer_blank_q <= 8'(clamp(32'(write_data[7:0]), 1, 255));
+        end
         AddrEventEnable: event_enable_q <= write_data[NumEventKinds-1:0];
         AddrHeartRateInterval: begin
           heart_rate_interval_q <= 8'(clamp(32'(write_data[7:0]), RhythmIntervalMin, 255));

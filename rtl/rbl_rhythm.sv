@@ -65,6 +65,58 @@ module rbl_rhythm
     SeqEmit
   } seq_state_e;
 
+  // Register groups and their reset values
+  typedef struct packed {
+    seq_state_e            state;
+    logic [BeatEvents-1:0] pending;
+  } sequencer_t;
+
+  typedef struct packed {
+    logic        pending;
+    pacer_mark_t mark;
+  } pacer_t;
+
+  typedef struct packed {
+    logic [7:0] beat_count;
+    length_t    run;
+    logic       run_reported;
+    length_t    pattern;
+    logic       pattern_last_ventricular;
+    logic       pattern_reported;
+  } rhythm_t;
+
+  typedef struct packed {
+    tick_t   tick;
+    rr_t     average;
+    rr_t     pause_value;
+    logic    run_end;
+    length_t run_value;
+    logic    pattern_end;
+    length_t pattern_value;
+  } beat_values_t;
+
+  typedef struct packed {
+    logic [DividendWidth-1:0]    dividend;
+    rr_t                         divisor;
+    rr_t                         remainder;
+    logic [DivideCountWidth-1:0] count;
+    logic [15:0]                 heart_rate;
+  } divider_t;
+
+  typedef struct packed {
+    logic [GapWidth-1:0] gap;
+    logic [15:0]         drop_count;
+    logic                valid;
+    event_t              data;
+  } output_t;
+
+  localparam sequencer_t SequencerReset = '{state: SeqIdle, pending: '0};
+  localparam pacer_t PacerReset = '0;
+  localparam rhythm_t RhythmReset = '0;
+  localparam beat_values_t BeatValuesReset = '0;
+  localparam divider_t DividerReset = '0;
+  localparam output_t OutputReset = '0;
+
   // Clamp the register fields
   logic [7:0] interval;
   logic [7:0] run_length;
@@ -128,26 +180,19 @@ module rbl_rhythm
   );
 
   // Sequencer state
-  seq_state_e                   state_q;
-  logic        [BeatEvents-1:0] pending_q;
-  logic        [BeatEvents-1:0] pending_next;
-  logic                         mark_pending_q;
-  pacer_mark_t                  mark_q;
-  logic                         beat_offer;
-  logic                         offer_valid;
-  event_t                       offer_event;
-  logic                         divide_last;
+  sequencer_t                  sequencer_q;
+  logic       [BeatEvents-1:0] pending_next;
+  pacer_t                      pacer_q;
+  logic                        beat_offer;
+  logic                        offer_valid;
+  event_t                      offer_event;
+  logic                        divide_last;
 
   // Take the next record while idle
-  assign take = (state_q == SeqIdle) && queue_valid;
+  assign take = (sequencer_q.state == SeqIdle) && queue_valid;
 
   // Rhythm state
-  logic    [7:0] beat_count_q;
-  length_t       run_q;
-  logic          run_reported_q;
-  length_t       pattern_q;
-  logic          pattern_last_ventricular_q;
-  logic          pattern_reported_q;
+  rhythm_t       rhythm_q;
 
   // Update for the beat taken this cycle
   logic          is_normal;
@@ -177,169 +222,134 @@ module rbl_rhythm
     is_ventricular = qualifying && (entry.class_id == ClassVentricular);
 
     // Count beats towards the heart-rate interval
-    count_plus = beat_count_q + 8'd1;
+    count_plus = rhythm_q.beat_count + 8'd1;
     heart_rate_due = (count_plus >= interval);
     beat_count_next = heart_rate_due ? 8'd0 : count_plus;
 
     // Extend or end the ventricular run
-    run_plus = (run_q == LengthMax) ? run_q : run_q + length_t'(1);
+    run_plus = (rhythm_q.run == LengthMax) ? rhythm_q.run : rhythm_q.run + length_t'(1);
     if (is_ventricular) begin
       run_next = run_plus;
-      run_due = !run_reported_q && (run_plus >= length_t'(run_length));
+      run_due = !rhythm_q.run_reported && (run_plus >= length_t'(run_length));
       run_end = 1'b0;
       run_value = run_plus;
-      run_reported_next = run_reported_q || run_due;
+      run_reported_next = rhythm_q.run_reported || run_due;
     end else begin
       run_next = '0;
-      run_due = run_reported_q;
+      run_due = rhythm_q.run_reported;
       run_end = 1'b1;
-      run_value = run_q;
+      run_value = rhythm_q.run;
       run_reported_next = 1'b0;
     end
 
     // Extend, restart or end the bigeminy pattern
-    pattern_plus = (pattern_q == LengthMax) ? pattern_q : pattern_q + length_t'(1);
-    pattern_next = pattern_q;
-    pattern_reported_next = pattern_reported_q;
+    pattern_plus = (rhythm_q.pattern == LengthMax) ? rhythm_q.pattern :
+        rhythm_q.pattern + length_t'(1);
+    pattern_next = rhythm_q.pattern;
+    pattern_reported_next = rhythm_q.pattern_reported;
     pattern_due = 1'b0;
     pattern_end = 1'b0;
-    pattern_value = pattern_q;
+    pattern_value = rhythm_q.pattern;
     if (!is_normal && !is_ventricular) begin
       pattern_next = '0;
-      pattern_due = pattern_reported_q;
+      pattern_due = rhythm_q.pattern_reported;
       pattern_end = 1'b1;
       pattern_reported_next = 1'b0;
-    end else if (pattern_q == '0) begin
+    end else if (rhythm_q.pattern == '0) begin
       pattern_next = length_t'(1);
-    end else if (pattern_last_ventricular_q == is_ventricular) begin
+    end else if (rhythm_q.pattern_last_ventricular == is_ventricular) begin
       pattern_next = length_t'(1);
-      pattern_due = pattern_reported_q;
+      pattern_due = rhythm_q.pattern_reported;
       pattern_end = 1'b1;
       pattern_reported_next = 1'b0;
     end else begin
       pattern_next = pattern_plus;
-      pattern_due = !pattern_reported_q && (pattern_plus >= length_t'(bigeminy_length));
+      pattern_due = !rhythm_q.pattern_reported && (pattern_plus >= length_t'(bigeminy_length));
       pattern_value = pattern_plus;
-      pattern_reported_next = pattern_reported_q || pattern_due;
+      pattern_reported_next = rhythm_q.pattern_reported || pattern_due;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_count_q <= '0;
-      run_q <= '0;
-      run_reported_q <= 1'b0;
-      pattern_q <= '0;
-      pattern_last_ventricular_q <= 1'b0;
-      pattern_reported_q <= 1'b0;
+      rhythm_q <= RhythmReset;
     end else if (clear_i) begin
-      beat_count_q <= '0;
-      run_q <= '0;
-      run_reported_q <= 1'b0;
-      pattern_q <= '0;
-      pattern_last_ventricular_q <= 1'b0;
-      pattern_reported_q <= 1'b0;
+      rhythm_q <= RhythmReset;
     end else if (take) begin
-      beat_count_q <= beat_count_next;
-      run_q <= run_next;
-      run_reported_q <= run_reported_next;
-      pattern_q <= pattern_next;
-      pattern_reported_q <= pattern_reported_next;
+      rhythm_q.beat_count <= beat_count_next;
+      rhythm_q.run <= run_next;
+      rhythm_q.run_reported <= run_reported_next;
+      rhythm_q.pattern <= pattern_next;
+      rhythm_q.pattern_reported <= pattern_reported_next;
       if (is_normal || is_ventricular) begin
-        pattern_last_ventricular_q <= is_ventricular;
+        rhythm_q.pattern_last_ventricular <= is_ventricular;
       end
     end
   end
 
   // Event values of the beat in progress
-  tick_t event_tick_q;
-  rr_t average_q;
-  rr_t pause_value_q;
-  logic run_end_q;
-  length_t run_value_q;
-  logic pattern_end_q;
-  length_t pattern_value_q;
+  beat_values_t values_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_tick_q <= '0;
-      average_q <= '0;
-      pause_value_q <= '0;
-      run_end_q <= 1'b0;
-      run_value_q <= '0;
-      pattern_end_q <= 1'b0;
-      pattern_value_q <= '0;
+      values_q <= BeatValuesReset;
     end else if (clear_i) begin
-      event_tick_q <= '0;
-      average_q <= '0;
-      pause_value_q <= '0;
-      run_end_q <= 1'b0;
-      run_value_q <= '0;
-      pattern_end_q <= 1'b0;
-      pattern_value_q <= '0;
+      values_q <= BeatValuesReset;
     end else if (take) begin
-      event_tick_q <= entry.tick;
-      average_q <= entry.average_rr;
-      pause_value_q <= entry.post_rr;
-      run_end_q <= run_end;
-      run_value_q <= run_value;
-      pattern_end_q <= pattern_end;
-      pattern_value_q <= pattern_value;
+      values_q <= '{
+          tick: entry.tick,
+          average: entry.average_rr,
+          pause_value: entry.post_rr,
+          run_end: run_end,
+          run_value: run_value,
+          pattern_end: pattern_end,
+          pattern_value: pattern_value
+      };
     end
   end
 
   // Heart-rate division, one quotient bit per cycle
-  logic [DividendWidth-1:0] dividend_q;
-  rr_t divisor_q;
-  rr_t remainder_q;
-  logic [DivideCountWidth-1:0] divide_count_q;
-  logic [15:0] heart_rate_q;
+  divider_t divider_q;
   logic [RrWidth:0] partial;
   logic partial_fits;
   logic [DividendWidth-1:0] quotient;
 
-  assign partial = {remainder_q, dividend_q[DividendWidth-1]};
-  assign partial_fits = (partial >= {1'b0, divisor_q});
-  assign quotient = {dividend_q[DividendWidth-2:0], partial_fits};
-  assign divide_last = (state_q == SeqDivide) && (32'(divide_count_q) == DivideCycles - 1);
+  assign partial = {divider_q.remainder, divider_q.dividend[DividendWidth-1]};
+  assign partial_fits = (partial >= {1'b0, divider_q.divisor});
+  assign quotient = {divider_q.dividend[DividendWidth-2:0], partial_fits};
+  assign divide_last = (sequencer_q.state == SeqDivide) &&
+      (32'(divider_q.count) == DivideCycles - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dividend_q <= '0;
-      divisor_q <= '0;
-      remainder_q <= '0;
-      divide_count_q <= '0;
-      heart_rate_q <= '0;
+      divider_q <= DividerReset;
     end else if (clear_i) begin
-      dividend_q <= '0;
-      divisor_q <= '0;
-      remainder_q <= '0;
-      divide_count_q <= '0;
-      heart_rate_q <= '0;
+      divider_q <= DividerReset;
     end else if (take && heart_rate_due) begin
-      dividend_q <= RateScale + DividendWidth'(entry.average_rr >> 1);
-      divisor_q <= entry.average_rr;
-      remainder_q <= '0;
-      divide_count_q <= '0;
-    end else if (state_q == SeqDivide) begin
-      dividend_q <= quotient;
-      remainder_q <= partial_fits ? rr_t'(partial - {1'b0, divisor_q}) : rr_t'(partial);
-      divide_count_q <= divide_count_q + 1'b1;
+      divider_q.dividend <= RateScale + DividendWidth'(entry.average_rr >> 1);
+      divider_q.divisor <= entry.average_rr;
+      divider_q.remainder <= '0;
+      divider_q.count <= '0;
+    end else if (sequencer_q.state == SeqDivide) begin
+      divider_q.dividend <= quotient;
+      divider_q.remainder <= partial_fits ? rr_t'(partial - {1'b0, divider_q.divisor}) :
+          rr_t'(partial);
+      divider_q.count <= divider_q.count + 1'b1;
 
       // Saturate the quotient to 16 bits and give zero for a zero average
       if (divide_last) begin
-        if (divisor_q == '0) begin
-          heart_rate_q <= '0;
+        if (divider_q.divisor == '0) begin
+          divider_q.heart_rate <= '0;
         end else if (quotient > DividendWidth'(16'hFFFF)) begin
-          heart_rate_q <= 16'hFFFF;
+          divider_q.heart_rate <= 16'hFFFF;
         end else begin
-          heart_rate_q <= quotient[15:0];
+          divider_q.heart_rate <= quotient[15:0];
         end
       end
     end
   end
 
-  assign heart_rate_o = heart_rate_q;
+  assign heart_rate_o = divider_q.heart_rate;
 
   // Sequencer
   logic [BeatEvents-1:0] due;
@@ -353,46 +363,44 @@ module rbl_rhythm
   assign beat_enable = event_enable_i[BeatEvents-1:0];
 
   // Pick the first pending beat event, yielding to a pacer event
-  assign lowest = pending_q & (~pending_q + 1'b1);
-  assign beat_offer = (state_q == SeqEmit) && !mark_pending_q;
+  assign lowest = sequencer_q.pending & (~sequencer_q.pending + 1'b1);
+  assign beat_offer = (sequencer_q.state == SeqEmit) && !pacer_q.pending;
 
   always_comb begin
-    pending_next = pending_q;
+    pending_next = sequencer_q.pending;
     if (take) begin
       pending_next = due & beat_enable;
     end else if (beat_offer) begin
-      pending_next = pending_q & ~lowest;
+      pending_next = sequencer_q.pending & ~lowest;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= SeqIdle;
-      pending_q <= '0;
+      sequencer_q <= SequencerReset;
     end else if (clear_i) begin
-      state_q   <= SeqIdle;
-      pending_q <= '0;
+      sequencer_q <= SequencerReset;
     end else begin
-      pending_q <= pending_next;
-      unique case (state_q)
+      sequencer_q.pending <= pending_next;
+      unique case (sequencer_q.state)
         SeqIdle: begin
           if (take && heart_rate_due) begin
-            state_q <= SeqDivide;
+            sequencer_q.state <= SeqDivide;
           end else if (take && (pending_next != '0)) begin
-            state_q <= SeqEmit;
+            sequencer_q.state <= SeqEmit;
           end
         end
         SeqDivide: begin
           if (divide_last) begin
-            state_q <= (pending_q != '0) ? SeqEmit : SeqIdle;
+            sequencer_q.state <= (sequencer_q.pending != '0) ? SeqEmit : SeqIdle;
           end
         end
         SeqEmit: begin
           if (pending_next == '0) begin
-            state_q <= SeqIdle;
+            sequencer_q.state <= SeqIdle;
           end
         end
-        default: state_q <= SeqIdle;
+        default: sequencer_q.state <= SeqIdle;
       endcase
     end
   end
@@ -400,43 +408,41 @@ module rbl_rhythm
   // Pacer mark, offered in the cycle after its strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_pending_q <= 1'b0;
-      mark_q <= '0;
+      pacer_q <= PacerReset;
     end else if (clear_i) begin
-      mark_pending_q <= 1'b0;
-      mark_q <= '0;
+      pacer_q <= PacerReset;
     end else begin
-      mark_pending_q <= mark_valid_i && event_enable_i[PacerEnableBit];
+      pacer_q.pending <= mark_valid_i && event_enable_i[PacerEnableBit];
       if (mark_valid_i) begin
-        mark_q <= mark_i;
+        pacer_q.mark <= mark_i;
       end
     end
   end
 
   // Event offered to the FIFO
   always_comb begin
-    offer_valid = mark_pending_q || (beat_offer && (pending_q != '0));
-    offer_event = '{kind: EventPacer, tick: event_tick_q, value: '0};
-    if (mark_pending_q) begin
-      offer_event.tick  = mark_q.tick;
-      offer_event.value = 32'({mark_q.leads, mark_q.phase});
+    offer_valid = pacer_q.pending || (beat_offer && (sequencer_q.pending != '0));
+    offer_event = '{kind: EventPacer, tick: values_q.tick, value: '0};
+    if (pacer_q.pending) begin
+      offer_event.tick  = pacer_q.mark.tick;
+      offer_event.value = 32'({pacer_q.mark.leads, pacer_q.mark.phase});
     end else begin
       unique case (1'b1)
         lowest[SlotHeartRate]: begin
           offer_event.kind  = EventHeartRate;
-          offer_event.value = {average_q, heart_rate_q};
+          offer_event.value = {values_q.average, divider_q.heart_rate};
         end
         lowest[SlotPause]: begin
           offer_event.kind  = EventPause;
-          offer_event.value = {16'd0, pause_value_q};
+          offer_event.value = {16'd0, values_q.pause_value};
         end
         lowest[SlotRun]: begin
           offer_event.kind  = EventVentricularRun;
-          offer_event.value = {run_end_q, 15'd0, run_value_q};
+          offer_event.value = {values_q.run_end, 15'd0, values_q.run_value};
         end
         lowest[SlotBigeminy]: begin
           offer_event.kind  = EventBigeminy;
-          offer_event.value = {pattern_end_q, 15'd0, pattern_value_q};
+          offer_event.value = {values_q.pattern_end, 15'd0, values_q.pattern_value};
         end
         default: begin
           offer_event.kind  = EventPacer;
@@ -447,19 +453,18 @@ module rbl_rhythm
   end
 
   // Event FIFO, drop when full
-  logic                        fifo_ready;
-  logic                        fifo_push;
-  logic                        drop;
-  logic                        fifo_valid;
-  logic                        take_out;
-  event_t                      fifo_head;
-  logic   [FifoCountWidth-1:0] fifo_count;
-  logic   [      GapWidth-1:0] gap_q;
-  logic   [              15:0] drop_count_q;
+  logic                         fifo_ready;
+  logic                         fifo_push;
+  logic                         drop;
+  logic                         fifo_valid;
+  logic                         take_out;
+  event_t                       fifo_head;
+  logic    [FifoCountWidth-1:0] fifo_count;
+  output_t                      output_q;
 
   assign fifo_push = offer_valid && fifo_ready;
   assign drop = offer_valid && !fifo_ready;
-  assign take_out = fifo_valid && (gap_q == '0);
+  assign take_out = fifo_valid && (output_q.gap == '0);
 
   rbl_fifo #(
       .data_t(event_t),
@@ -480,32 +485,28 @@ module rbl_rhythm
   // Space the output and count drops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_q <= '0;
-      drop_count_q <= '0;
-      event_valid_o <= 1'b0;
-      event_o <= '0;
+      output_q <= OutputReset;
     end else if (clear_i) begin
-      gap_q <= '0;
-      drop_count_q <= '0;
-      event_valid_o <= 1'b0;
-      event_o <= '0;
+      output_q <= OutputReset;
     end else begin
       if (take_out) begin
-        gap_q <= GapWidth'(RhythmEventSpacing - 1);
-      end else if (gap_q != '0) begin
-        gap_q <= gap_q - 1'b1;
+        output_q.gap <= GapWidth'(RhythmEventSpacing - 1);
+      end else if (output_q.gap != '0) begin
+        output_q.gap <= output_q.gap - 1'b1;
       end
-      if (drop && (drop_count_q != 16'hFFFF)) begin
-        drop_count_q <= drop_count_q + 16'd1;
+      if (drop && (output_q.drop_count != 16'hFFFF)) begin
+        output_q.drop_count <= output_q.drop_count + 16'd1;
       end
-      event_valid_o <= take_out;
+      output_q.valid <= take_out;
       if (take_out) begin
-        event_o <= fifo_head;
+        output_q.data <= fifo_head;
       end
     end
   end
 
-  assign drop_count_o = drop_count_q;
+  assign event_valid_o = output_q.valid;
+  assign event_o = output_q.data;
+  assign drop_count_o = output_q.drop_count;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -558,28 +559,28 @@ module rbl_rhythm
 
   a_beat_event_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i)
-    offer_valid && !mark_pending_q |-> (lowest & enable_taken_q) != '0);
+    offer_valid && !pacer_q.pending |-> (lowest & enable_taken_q) != '0);
 
   a_pacer_event_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i) mark_pending_q |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i) pacer_q.pending |-> $past(
       event_enable_i[PacerEnableBit]
   ));
 
   a_take_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i)
-    take |-> state_q == SeqIdle);
+    take |-> sequencer_q.state == SeqIdle);
 
   a_divide_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i)
-    state_q == SeqDivide |-> 32'(divide_count_q) < DivideCycles);
+    sequencer_q.state == SeqDivide |-> 32'(divider_q.count) < DivideCycles);
 
   a_divide_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i)
-    take && heart_rate_due |=> (state_q == SeqDivide) [* DivideCycles]);
+    take && heart_rate_due |=> (sequencer_q.state == SeqDivide) [* DivideCycles]);
 
   a_heart_rate_at_divide_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i) $changed(
-      heart_rate_q
+      divider_q.heart_rate
   ) |-> $past(
       divide_last
   ) || $past(
@@ -588,37 +589,39 @@ module rbl_rhythm
 
   a_emit_has_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i)
-    state_q == SeqEmit |-> pending_q != '0);
+    sequencer_q.state == SeqEmit |-> sequencer_q.pending != '0);
 
   a_run_reported_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q)
-    run_reported_q |-> run_q >= length_t'(RhythmRunLengthMin));
+    rhythm_q.run_reported |-> rhythm_q.run >= length_t'(RhythmRunLengthMin));
 
   a_run_zero_unreported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q) run_q == '0 |-> !run_reported_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q)
+    rhythm_q.run == '0 |-> !rhythm_q.run_reported);
 
   a_run_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i) $past(
-      run_q
-  ) == LengthMax && run_q != LengthMax |-> run_q == '0);
+      rhythm_q.run
+  ) == LengthMax && rhythm_q.run != LengthMax |-> rhythm_q.run == '0);
 
   a_pattern_reported_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q)
-    pattern_reported_q |-> pattern_q >= length_t'(RhythmBigeminyLengthMin));
+    rhythm_q.pattern_reported |-> rhythm_q.pattern >= length_t'(RhythmBigeminyLengthMin));
 
   a_pattern_zero_unreported :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q)
-    pattern_q == '0 |-> !pattern_reported_q);
+    rhythm_q.pattern == '0 |-> !rhythm_q.pattern_reported);
 
   a_beat_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q) beat_count_q != 8'hFF);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q)
+    rhythm_q.beat_count != 8'hFF);
 
   a_drop_count_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q || clear_i) $past(
-      drop_count_q
+      output_q.drop_count
   ) == 16'hFFFF && !$past(
       clear_i
-  ) |-> drop_count_q == 16'hFFFF);
+  ) |-> output_q.drop_count == 16'hFFFF);
 
   a_queue_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking_q) 32'(queue_count) <= QueueDepth);

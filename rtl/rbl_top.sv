@@ -33,6 +33,13 @@ module rbl_top
   logic dec_valid;
   dec_sample_t dec_sample;
 
+  logic timing_valid;
+  sample_t [NumLeads-1:0] timing_sample;
+  logic timing_mains_60;
+  logic mains_60;
+  logic blank_valid;
+  blank_t blank;
+
   logic cond_valid;
   cond_sample_t cond_sample;
   logic cond_committed;
@@ -136,18 +143,22 @@ module rbl_top
   rbl_decimator #(
       .Cfg(Cfg)
   ) u_decimator (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .clear_i        (reg2hw.clear),
-      .run_i          (reg2hw.run),
-      .mod_clk_o      (mod_clk_o),
-      .mod_data_i     (mod_data_i),
-      .mod_bit_valid_o(mod_bit_valid),
-      .mod_bit_o      (mod_bit),
-      .cic_valid_o    (cic_valid),
-      .cic_o          (cic_sample),
-      .sample_valid_o (dec_valid),
-      .sample_o       (dec_sample)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .clear_i          (reg2hw.clear),
+      .run_i            (reg2hw.run),
+      .mod_clk_o        (mod_clk_o),
+      .mod_data_i       (mod_data_i),
+      .mod_bit_valid_o  (mod_bit_valid),
+      .mod_bit_o        (mod_bit),
+      .cic_valid_o      (cic_valid),
+      .cic_o            (cic_sample),
+      .sample_valid_o   (dec_valid),
+      .sample_o         (dec_sample),
+      .mains_60_i       (mains_60),
+      .timing_valid_o   (timing_valid),
+      .timing_o         (timing_sample),
+      .timing_mains_60_o(timing_mains_60)
   );
 
   rbl_cond_engine #(
@@ -167,6 +178,7 @@ module rbl_top
       .commit_pending_o(hw2reg.cond_commit_pending),
       .coef_data_o     (hw2reg.cond_coef_data),
       .committed_o     (cond_committed),
+      .mains_60_o      (mains_60),
       .in_valid_i      (dec_valid),
       .in_i            (dec_sample),
       .out_valid_o     (cond_valid),
@@ -191,6 +203,30 @@ module rbl_top
       .tick_valid_o     (tick_valid),
       .tick_o           (tick),
       .usable_o         (usable)
+  );
+
+  rbl_pacer_detector #(
+      .Cfg(Cfg)
+  ) u_pacer_detector (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .clear_i          (reg2hw.clear),
+      .run_i            (reg2hw.run),
+      .enable_i         (reg2hw.pacer_enable),
+      .slope_threshold_i(reg2hw.pacer_slope),
+      .width_min_i      (reg2hw.pacer_width_min),
+      .width_max_i      (reg2hw.pacer_width_max),
+      .blank_length_i   (reg2hw.pacer_blank),
+      .timebase_i       (reg2hw.timebase),
+      .cic_valid_i      (cic_valid),
+      .cic_i            (cic_sample),
+      .usable_i         (usable),
+      .lead_enable_i    (reg2hw.lead_enable),
+      .mark_valid_o     (pacer_mark_valid),
+      .mark_o           (pacer_mark),
+      .blank_valid_o    (blank_valid),
+      .blank_o          (blank),
+      .count_o          (hw2reg.pacer_count)
   );
 
   rbl_qrs_detector #(
@@ -445,18 +481,9 @@ module rbl_top
     axi_req_o.r_ready = read_req.r_ready;
   end
 
-  // Units not yet wired
-  logic unused_new_fields;
-  assign unused_new_fields = ^{
-    reg2hw.pacer_enable,
-    reg2hw.pacer_slope,
-    reg2hw.pacer_width_min,
-    reg2hw.pacer_width_max,
-    reg2hw.pacer_blank
-  };
-  assign hw2reg.pacer_count = '0;
-  assign pacer_mark_valid = 1'b0;
-  assign pacer_mark = '0;
+  // Timing branch and blanking windows, not yet read by the detector
+  logic unused_timing;
+  assign unused_timing  = ^{timing_valid, timing_sample, timing_mains_60, blank_valid, blank};
 
   // Status and interrupt sources
   assign hw2reg.drained = loader_drained & writer_drained;

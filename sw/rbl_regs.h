@@ -82,9 +82,9 @@
 #define RBL_PRE_FIDUCIAL_RESET        96u
 #define RBL_WRITE_BURSTS_RESET        4u
 #define RBL_PACER_CTRL_RESET          1u
-#define RBL_PACER_SLOPE_RESET         256u
-#define RBL_PACER_WIDTH_RESET         0x2801u
-#define RBL_PACER_BLANK_RESET         40u
+#define RBL_PACER_SLOPE_RESET         2200u
+#define RBL_PACER_WIDTH_RESET         0x2402u
+#define RBL_PACER_BLANK_RESET         24u
 #define RBL_EVENT_ENABLE_RESET        0x1Fu
 #define RBL_HEART_RATE_INTERVAL_RESET 60u
 #define RBL_RUN_LENGTH_RESET          3u
@@ -99,6 +99,9 @@
 #define RBL_PAUSE_MAX             3000u
 #define RBL_PRE_FIDUCIAL_MIN      96u
 #define RBL_PRE_FIDUCIAL_MAX      128u
+#define RBL_PACER_WIDTH_MIN_MIN   1u
+#define RBL_PACER_WIDTH_MAX_MAX   40u
+#define RBL_PACER_BLANK_MIN       1u
 #define RBL_HEART_RATE_INTERVAL_MIN 1u
 #define RBL_RUN_LENGTH_MIN        2u
 #define RBL_BIGEMINY_LENGTH_MIN   4u

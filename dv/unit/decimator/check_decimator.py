@@ -13,6 +13,10 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 LEADS = 3
 CIC_LATENCY = 2
 TICK_LATENCY = 288
+TIMING_OFFSET = 68
+TIMING_TAPS = 21
+TIMING_SHIFT = 20
+TIMING_DELAY = 10
 CYCLES_PER_TICK = 8192
 SAMPLE_MAX = (1 << 23) - 1
 SAMPLE_MIN = -(1 << 23)
@@ -23,24 +27,24 @@ PASSBAND_LOW_DB = -0.0013 - 0.005
 PASSBAND_HIGH_DB = 0.0009 + 0.005
 ALIAS_LIMIT_DB = -84.3 + 1.0
 
+# Timing branch mains rejection, designed below -107 dB, measured against the tick samples
+MAINS_LIMIT_DB = -90.0
+
 
 def read_table(path):
-    """Coefficients of both stages from the generated table."""
-    stages = ({}, {})
-    stage = None
+    """Coefficient sets from the generated table, in the order of its labelled blocks."""
+    sets = []
     with open(path, encoding="ascii") as handle:
         for line in handle:
-            if "if (!stage_i)" in line:
-                stage = 0
-            elif "end else begin" in line and stage == 0:
-                stage = 1
+            if re.search(r"//\s*(Stage|Timing)", line):
+                sets.append({})
             match = re.search(r"6'd(\d+):\s*coef_o\s*=\s*(-?)18'sd(\d+);", line)
-            if match and stage is not None:
+            if match and sets:
                 value = int(match.group(3)) * (-1 if match.group(2) else 1)
-                stages[stage][int(match.group(1))] = value
-    first = [stages[0][k] for k in range(31)]
-    second = [stages[1][k] for k in range(63)]
-    return first, second
+                sets[-1][int(match.group(1))] = value
+    lengths = (31, 63, TIMING_TAPS, TIMING_TAPS)
+    assert len(sets) == len(lengths), f"table has {len(sets)} coefficient sets"
+    return tuple([table[k] for k in range(length)] for table, length in zip(sets, lengths))
 
 
 def designed_coefficients():
@@ -53,7 +57,7 @@ def designed_coefficients():
                        check=True, stdout=subprocess.DEVNULL)
         with open(text, encoding="ascii") as handle:
             rows = [list(map(int, line.split())) for line in handle]
-    return rows[0], rows[1]
+    return tuple(rows[:4])
 
 
 def cic_kernel():
@@ -81,10 +85,33 @@ def model(bits, first, second):
     return cic, clipped, (clipped != raw).astype(int)
 
 
+def timing_model(ticks, mains, timing_sets):
+    """Timing branch samples of one lead, with the setting of every tick."""
+    ticks = [int(v) for v in ticks]
+    out = []
+    for t in range(len(ticks)):
+        taps = timing_sets[mains[t]]
+        total = sum(taps[k] * ticks[t - k] for k in range(TIMING_TAPS) if t - k >= 0)
+        value = (total + (1 << (TIMING_SHIFT - 1))) >> TIMING_SHIFT
+        out.append(min(max(value, SAMPLE_MIN), SAMPLE_MAX))
+    return out
+
+
+def mains_at(changes, cycle):
+    """Setting the design saw in a cycle, from the logged changes."""
+    value = 0
+    for when, setting in changes:
+        if when > cycle:
+            break
+        value = setting
+    return value
+
+
 def parse(path):
     runs = []
-    current = {"bits": [], "cic": [], "ticks": []}
+    current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}}
     params = {}
+    changes = []
     name = ""
     with open(path, encoding="ascii") as handle:
         for line in handle:
@@ -96,6 +123,12 @@ def parse(path):
                 name = field[1]
             elif tag == "P":
                 params[int(field[1])] = (field[2], float(field[3]), float(field[4]))
+                current["params"][int(field[1])] = params[int(field[1])]
+            elif tag == "M":
+                changes.append((int(field[1]), int(field[2])))
+            elif tag == "U":
+                current["timing"].append((int(field[1]), [int(v) for v in field[2:5]],
+                                          int(field[5])))
             elif tag == "B":
                 current["bits"].append((int(field[1]), int(field[2])))
             elif tag == "C":
@@ -106,11 +139,11 @@ def parse(path):
             elif tag == "E":
                 current["end"] = int(field[1])
                 runs.append(current)
-                current = {"bits": [], "cic": [], "ticks": []}
-    return name, params, runs
+                current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}}
+    return name, params, runs, changes
 
 
-def check_run(index, run, first, second):
+def check_run(index, run, first, second, timing_sets, changes):
     errors = 0
     bit_cycles = [cycle for cycle, _ in run["bits"]]
     lead_bits = [[(word >> lead) & 1 for _, word in run["bits"]] for lead in range(LEADS)]
@@ -153,8 +186,89 @@ def check_run(index, run, first, second):
         if gap != CYCLES_PER_TICK:
             print(f"run {index} tick {number}: spacing {gap}")
             errors += 1
-    print(f"run {index}: {len(bit_cycles)} bits, {len(run['cic'])} CIC samples and "
-          f"{len(run['ticks'])} ticks compared")
+
+    # Timing branch, with the setting sampled in the cycle after each tick strobe
+    settings = [mains_at(changes, cycle + 1) for cycle, _, _ in expected_ticks]
+    timing = [timing_model(models[lead][1][:len(expected_ticks)], settings, timing_sets)
+              for lead in range(LEADS)]
+    expected_timing = []
+    for t, (cycle, _, _) in enumerate(expected_ticks):
+        if cycle + TIMING_OFFSET <= run["end"]:
+            expected_timing.append((cycle + TIMING_OFFSET, [timing[lead][t] for lead in range(LEADS)],
+                                    settings[t]))
+    if len(expected_timing) != len(run["timing"]):
+        print(f"run {index}: {len(run['timing'])} timing samples, model has {len(expected_timing)}")
+        errors += 1
+    for number, (want, got) in enumerate(zip(expected_timing, run["timing"])):
+        if want != got:
+            print(f"run {index} timing {number}: got {got}, expected {want}")
+            errors += 1
+            if errors > 10:
+                return errors
+    switched = sum(1 for a, b in zip(settings, settings[1:]) if a != b)
+    print(f"run {index}: {len(bit_cycles)} bits, {len(run['cic'])} CIC samples, "
+          f"{len(run['ticks'])} ticks and {len(run['timing'])} timing samples compared, "
+          f"{switched} mains switches")
+    return errors
+
+
+def check_timing_delay(run):
+    """Shift of each pulse's centroid from the tick samples to the timing samples."""
+    errors = 0
+    ticks = np.array([values[0] for _, values, _ in run["ticks"]], dtype=float)
+    timing = np.array([values[0] for _, values, _ in run["timing"]], dtype=float)
+    settings = [setting for _, _, setting in run["timing"]]
+    count = min(len(ticks), len(timing))
+    shifts = {0: [], 1: []}
+    for start in range(100, count - 100, 100):
+        window = slice(start - 30, start + 50)
+        index = np.arange(count)[window]
+        tick_part = ticks[window] - np.median(ticks[window])
+        timing_part = timing[window] - np.median(timing[window])
+        if len(set(settings[start - 30:start + 50])) != 1:
+            continue
+        shift = (np.sum(index * timing_part) / np.sum(timing_part)
+                 - np.sum(index * tick_part) / np.sum(tick_part))
+        shifts[settings[start]].append(shift)
+    for setting, values in shifts.items():
+        if not values:
+            print(f"no pulse measured at {60 if setting else 50} Hz")
+            errors += 1
+            continue
+        worst = max(abs(v - TIMING_DELAY) for v in values)
+        print(f"{60 if setting else 50} Hz: {len(values)} pulses, centroid shift "
+              f"{np.mean(values):.4f} ticks, worst deviation from {TIMING_DELAY} {worst:.4f}")
+        if worst > 0.02:
+            errors += 1
+    return errors
+
+
+def check_mains_rejection(run, timing_sets):
+    """Tone level in the timing samples against the same tone in the tick samples."""
+    errors = 0
+    for lead, (kind, amplitude, frequency) in sorted(run["params"].items()):
+        if kind != "KindSine":
+            continue
+        tick_level, _ = tone_level([values[lead] for _, values, _ in run["ticks"]], frequency)
+        timing_level, _ = tone_level([values[lead] for _, values, _ in run["timing"]],
+                                     frequency)
+        gain_db = 20 * np.log10(timing_level / tick_level + 1e-30)
+        setting = run["timing"][-1][2]
+        taps = np.asarray(timing_sets[setting], dtype=float) / (1 << TIMING_SHIFT)
+        design = np.abs(np.sum(taps * np.exp(-2j * np.pi * frequency / 1000.0 *
+                                             np.arange(len(taps)))))
+        design_db = 20 * np.log10(design + 1e-30)
+        mains = 60 if setting else 50
+        if frequency % mains == 0:
+            verdict = gain_db <= MAINS_LIMIT_DB
+            limit = f"limit {MAINS_LIMIT_DB:.1f} dB"
+        else:
+            verdict = abs(gain_db - design_db) <= 0.01
+            limit = f"design {design_db:.4f} dB"
+        print(f"{mains} Hz setting, lead {lead}: {frequency:.0f} Hz timing gain {gain_db:.2f} dB, "
+              f"{limit}")
+        if not verdict:
+            errors += 1
     return errors
 
 
@@ -196,24 +310,33 @@ def main():
     log = os.path.join(outdir, "decimator.log")
     print(f"check {log}")
 
-    first, second = read_table(os.path.join(ROOT, "rtl", "rbl_fir_table.sv"))
-    design_first, design_second = designed_coefficients()
+    first, second, timing50, timing60 = read_table(os.path.join(ROOT, "rtl", "rbl_fir_table.sv"))
     errors = 0
-    if (first, second) != (design_first, design_second):
+    if (first, second, timing50, timing60) != designed_coefficients():
         print("rtl/rbl_fir_table.sv differs from scripts/design_fir.py")
         errors += 1
     if sum(first) != 1 << 18 or sum(second) != 9 << 16:
         print("coefficient sums differ from the documented values")
         errors += 1
+    for taps in (timing50, timing60):
+        if sum(taps) != 1 << TIMING_SHIFT or taps != taps[::-1]:
+            print("a timing set is not symmetric with a sum of 2^20")
+            errors += 1
 
-    name, params, runs = parse(log)
+    name, params, runs, changes = parse(log)
     if not runs:
         print("no runs in the log")
         errors += 1
     for index, run in enumerate(runs):
-        errors += check_run(index, run, first, second)
+        errors += check_run(index, run, first, second, (timing50, timing60), changes)
     if name in ("sine", "stopband") and runs:
         errors += check_response(name, params, runs[0])
+    if name == "timing_impulse" and runs:
+        errors += check_timing_delay(runs[0])
+    if name in ("timing_mains50", "timing_mains60"):
+        for run in runs:
+            if run["timing"]:
+                errors += check_mains_rejection(run, (timing50, timing60))
 
     print("CHECK PASSED" if errors == 0 else f"CHECK FAILED: {errors} errors")
     return 0 if errors == 0 else 1

@@ -9,13 +9,15 @@ module tb_decimator;
   localparam real Pi = 3.14159265358979323846;
   localparam int signed SampleMax = (1 << (SampleWidth - 1)) - 1;
   localparam int signed SampleMin = -(1 << (SampleWidth - 1));
+  localparam int TimingOffset = 68;
 
   typedef enum int {
     KindSine,
     KindOnes,
     KindZeros,
     KindRandom,
-    KindCoin
+    KindCoin,
+    KindPulse
   } kind_e;
 
   logic clk;
@@ -30,22 +32,31 @@ module tb_decimator;
   cic_sample_t cic;
   logic sample_valid;
   dec_sample_t sample;
+  logic mains_60;
+  logic mains_logged;
+  logic timing_valid;
+  sample_t [NumLeads-1:0] timing;
+  logic timing_mains_60;
 
   rbl_decimator #(
       .Cfg(DefaultCfg)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .clear_i        (clear),
-      .run_i          (run),
-      .mod_clk_o      (mod_clk),
-      .mod_data_i     (mod_data),
-      .mod_bit_valid_o(mod_bit_valid),
-      .mod_bit_o      (mod_bit),
-      .cic_valid_o    (cic_valid),
-      .cic_o          (cic),
-      .sample_valid_o (sample_valid),
-      .sample_o       (sample)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .clear_i          (clear),
+      .run_i            (run),
+      .mod_clk_o        (mod_clk),
+      .mod_data_i       (mod_data),
+      .mod_bit_valid_o  (mod_bit_valid),
+      .mod_bit_o        (mod_bit),
+      .cic_valid_o      (cic_valid),
+      .cic_o            (cic),
+      .sample_valid_o   (sample_valid),
+      .sample_o         (sample),
+      .mains_60_i       (mains_60),
+      .timing_valid_o   (timing_valid),
+      .timing_o         (timing),
+      .timing_mains_60_o(timing_mains_60)
   );
 
   initial clk = 1'b0;
@@ -102,6 +113,11 @@ module tb_decimator;
       KindSine:  value = amplitude[lead] * $sin(2.0 * Pi * frequency[lead] * time_s);
       KindOnes:  value = 1.0;
       KindZeros: value = -1.0;
+      KindPulse: begin
+        // One millisecond at the given amplitude, repeating at the given rate
+        value = (time_s * frequency[lead] - $floor(time_s * frequency[lead]) <
+                 0.001 * frequency[lead]) ? amplitude[lead] : 0.0;
+      end
       KindRandom: begin
         value = 0.0;
         for (int tone = 0; tone < 3; tone++) begin
@@ -172,6 +188,30 @@ module tb_decimator;
       end
       if (run && !clear) begin
         $fdisplay(log_file, "B %0d %0d", cycle, mod_bit);
+      end
+    end
+  end
+
+  // Log the mains setting as the design samples it
+  always @(posedge clk) begin
+    if (mains_60 !== mains_logged) begin
+      $fdisplay(log_file, "M %0d %0d", cycle, mains_60);
+      mains_logged <= mains_60;
+    end
+  end
+
+  // Log and check the timing branch
+  always @(posedge clk) begin
+    if (rst_n && timing_valid) begin
+      $fdisplay(log_file, "U %0d %0d %0d %0d %0d", cycle, int'(timing[0]), int'(timing[1]),
+                int'(timing[2]), timing_mains_60);
+      if ($isunknown({timing, timing_mains_60})) begin
+        $display("%0d: unknown bits in the timing sample", cycle);
+        errors++;
+      end
+      if (cycle - last_tick_cycle != TimingOffset) begin
+        $display("%0d: timing sample %0d cycles after the tick", cycle, cycle - last_tick_cycle);
+        errors++;
       end
     end
   end
@@ -298,6 +338,21 @@ module tb_decimator;
     repeat (CyclesPerTick - 100) @(posedge clk);
   endtask
 
+  // Change the mains setting at a cycle offset from the next tick strobe
+  task automatic switch_mains(logic value, int offset);
+    @(posedge clk iff sample_valid);
+    repeat (offset) @(posedge clk);
+    mains_60 <= value;
+    $display("%0d: mains setting %0d Hz, %0d cycles after a tick", cycle, value ? 60 : 50, offset);
+  endtask
+
+  // Clear in the middle of the timing passes
+  task automatic clear_in_timing_pass();
+    @(posedge clk iff sample_valid);
+    repeat (30) @(posedge clk);
+    pulse_clear();
+  endtask
+
   task automatic set_lead(int lead, kind_e lead_kind, real lead_amplitude, real lead_frequency);
     kind[lead] = lead_kind;
     amplitude[lead] = lead_amplitude;
@@ -345,6 +400,8 @@ module tb_decimator;
     mod_clk_prev = 1'b0;
     driven_bits = '0;
     driven_valid = 1'b0;
+    mains_60 = 1'b0;
+    mains_logged = 1'bx;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "sine";
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
@@ -425,6 +482,54 @@ module tb_decimator;
         wait_ticks(30);
         pulse_clear();
         wait_ticks(30);
+      end
+      "timing_impulse": begin
+        // Pulses of 1 ms every 100 ticks on lead 0, at 50 Hz and then at 60 Hz
+        set_lead(0, KindPulse, 0.5, 10.0);
+        set_lead(1, KindSine, 0.4, 5.0);
+        set_lead(2, KindRandom, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(650);
+        switch_mains(1'b1, 2000);
+        wait_ticks(650);
+      end
+      "timing_mains50", "timing_mains60": begin
+        // Mains and two harmonics on the leads, then a tone in the passband
+        int mains_hz;
+        mains_hz = (test_name == "timing_mains60") ? 60 : 50;
+        mains_60 = (mains_hz == 60);
+        set_lead(0, KindSine, 0.3, real'(mains_hz));
+        set_lead(1, KindSine, 0.3, real'(3 * mains_hz));
+        set_lead(2, KindSine, 0.3, real'(5 * mains_hz));
+        run <= 1'b1;
+        wait_ticks(1100);
+        pulse_clear();
+        set_lead(0, KindSine, 0.3, 5.0);
+        set_lead(1, KindSine, 0.3, real'(2 * mains_hz));
+        set_lead(2, KindSine, 0.3, real'(4 * mains_hz));
+        wait_ticks(1100);
+      end
+      "timing_switch": begin
+        // Switch the setting at the boundary cycles and elsewhere, clear inside a timing pass
+        set_lead(0, KindSine, 0.3, 50.0);
+        set_lead(1, KindSine, 0.3, 60.0);
+        set_lead(2, KindRandom, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(40);
+        switch_mains(1'b1, 0);
+        wait_ticks(30);
+        switch_mains(1'b0, 1);
+        wait_ticks(30);
+        switch_mains(1'b1, 2);
+        wait_ticks(30);
+        switch_mains(1'b0, 40);
+        wait_ticks(30);
+        switch_mains(1'b1, 5000);
+        wait_ticks(30);
+        clear_in_timing_pass();
+        wait_ticks(40);
+        switch_mains(1'b0, 67);
+        wait_ticks(40);
       end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);

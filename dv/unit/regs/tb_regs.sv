@@ -129,9 +129,9 @@ module tb_regs;
     add("WRITE_BURSTS", 12'h160, AccessRw, DefaultCfg.WriteBursts, 32'hF, 1,
         DefaultCfg.WriteBursts);
     add("PACER_CTRL", 12'h180, AccessRw, 1, 32'h1);
-    add("PACER_SLOPE", 12'h184, AccessRw, 256, 32'hFFFF);
-    add("PACER_WIDTH", 12'h188, AccessRw, 32'h2801, 32'hFFFF);
-    add("PACER_BLANK", 12'h18C, AccessRw, 40, 32'hFF);
+    add("PACER_SLOPE", 12'h184, AccessRw, 2200, 32'hFFFF);
+    add("PACER_WIDTH", 12'h188, AccessRw, 32'h2402, 32'hFFFF);
+    add("PACER_BLANK", 12'h18C, AccessRw, 24, 32'hFF, 1, 255);
     add("PACER_COUNT", 12'h190, AccessRo, 0, 32'h0);
     add("EVENT_ENABLE", 12'h1A0, AccessRw, 32'h1F, 32'h1F);
     add("HEART_RATE_INTERVAL", 12'h1A4, AccessRw, 60, 32'hFF, 1, 255);
@@ -167,6 +167,12 @@ module tb_regs;
   function automatic logic [31:0] written_value(reg_info_t info, logic [31:0] data);
     logic [31:0] field;
     field = data & info.mask;
+
+    // Clamp the two pulse-width fields on their own
+    if (info.name == "PACER_WIDTH") begin
+      if (field[7:0] < 8'd1) field[7:0] = 8'd1;
+      if (field[15:8] > 8'd40) field[15:8] = 8'd40;
+    end
     if (info.clamped) begin
       if (field < info.low) field = info.low;
       if (field > info.high) field = info.high;

@@ -1,0 +1,339 @@
+Pacer detector
+==============
+
+The pacer detector (``rbl_pacer_detector``) finds pacemaker pulses in each
+lead's 16 kHz CIC output. A pulse is a steep slope followed, within set width
+limits, by a steep slope of the opposite sign. The unit marks every pulse once,
+however many leads see it, counts the marks and gives the QRS detector a
+blanking window in tick indices for each mark, so that the pulse's response in
+the filtered signals is never taken for a QRS complex.
+
+Every value on this page is an integer and the arithmetic is exact, so you can
+reproduce every output bit from the inputs at the accepted strobes.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``, ``clear_i``
+     - in
+     - 1
+     - clock, active-low asynchronous reset, soft reset
+   * - ``run_i``
+     - in
+     - 1
+     - ``CTRL.RUN``, as given to the decimator
+   * - ``enable_i``
+     - in
+     - 1
+     - ``PACER_CTRL.ENABLE``
+   * - ``slope_threshold_i``
+     - in
+     - 16
+     - ``PACER_SLOPE``, unsigned
+   * - ``width_min_i``, ``width_max_i``
+     - in
+     - 8, 8
+     - ``PACER_WIDTH`` fields, 16 kHz samples
+   * - ``blank_length_i``
+     - in
+     - 8
+     - ``PACER_BLANK``, ticks
+   * - ``timebase_i``
+     - in
+     - ``tick_t``
+     - 48-bit tick timebase of the registers
+   * - ``cic_valid_i``, ``cic_i``
+     - in
+     - 1, ``cic_sample_t``
+     - the decimator's ``cic_valid_o`` and ``cic_o``
+   * - ``usable_i``
+     - in
+     - ``[NumLeads-1:0]``
+     - the signal quality unit's ``usable_o``
+   * - ``lead_enable_i``
+     - in
+     - ``[NumLeads-1:0]``
+     - ``LEAD_ENABLE``
+   * - ``mark_valid_o``, ``mark_o``
+     - out
+     - 1, ``pacer_mark_t``
+     - one strobe per detected pulse, with its onset and leads
+   * - ``blank_valid_o``, ``blank_o``
+     - out
+     - 1, ``blank_t``
+     - blanking window, asserted with every mark
+   * - ``count_o``
+     - out
+     - 32
+     - marks since reset or soft reset, wraps
+
+``mark_o``, ``blank_o`` and ``count_o`` hold their values between strobes.
+``rst_ni`` and ``clear_i`` set them to zero.
+
+Samples and time stamps
+-----------------------
+
+A CIC strobe is accepted in a cycle in which ``cic_valid_i`` and ``run_i`` are
+high and ``clear_i`` is low. The accepted samples of a run are numbered
+:math:`n = 0, 1, \ldots`, where a run starts after any cycle in which
+``run_i`` is low or ``clear_i`` is high, exactly as in the decimator. Lead
+:math:`l` gives :math:`c_l[n]`, and every sample gets a time stamp of two
+parts:
+
+- the tick :math:`\tau[n]`, the value of ``timebase_i`` at the strobe
+- the phase :math:`\varphi[n] = n \bmod 16`
+
+Because the registers advance the timebase on the decimator's
+``sample_valid_o``, which follows the sixteenth CIC sample of a tick by 286
+cycles, :math:`\tau[n]` is the index that the tick containing sample
+:math:`n` will carry on the tick bus. Time stamps are ordered as the pair
+:math:`(\tau, \varphi)`.
+
+``usable_i``, ``lead_enable_i`` and the register inputs are sampled at the
+accepted strobe. Note that ``usable_i`` describes a tick about nine ticks
+older than the 16 kHz sample, and that it is low after a reset or a soft reset
+until the signal quality unit has delivered its first tick.
+
+Slope, rail and guard
+---------------------
+
+For every accepted sample and lead the unit forms the first difference
+:math:`d_l[n] = c_l[n] - c_l[n-1]`, with :math:`c_l[-1] = 0`. With :math:`T`
+the slope threshold,
+
+- the sample rises when :math:`d_l[n] > T`
+- the sample falls when :math:`d_l[n] < -T`
+- the sample is railed when :math:`|c_l[n]| \ge 2^{19}`, half the CIC full scale
+
+A guard counter :math:`g_l` keeps a lead out of use near a rail and at the
+start of a run, because a railed modulator and the CIC filling from a zero
+state both produce steep slopes of either sign. :math:`g_l` is 64 at the start
+of every run. Each sample reads :math:`g_l` first and then sets it to 64 if the
+sample is railed, or decrements it if it is above zero. The first 64 samples
+of a run are therefore never used, and neither are a railed sample and the 64
+samples after it.
+
+Lead :math:`l` is in use at sample :math:`n` when ``enable_i``,
+``lead_enable_i[l]`` and ``usable_i[l]`` are high, :math:`g_l` read zero and
+the sample is not railed.
+
+Width test
+----------
+
+Each lead has an armed flag, a polarity, an age and an onset time stamp. A
+shared hold counter :math:`h` blocks arming for a while after a pulse. With
+:math:`W_{min} = \max(1, \texttt{width\_min\_i})` and
+:math:`W_{max} = \min(40, \texttt{width\_max\_i})`, every accepted sample
+updates each lead from the state it had before the sample:
+
+1. A lead not in use is disarmed.
+2. An armed lead computes :math:`k = \text{age} + 1`. A sample whose slope is
+   opposite to the polarity (falling after a rise, rising after a fall) is a
+   hit when :math:`W_{min} \le k \le W_{max}`. A hit disarms the lead. An
+   opposite slope with :math:`k` outside the limits, or any sample with
+   :math:`k > W_{max}`, disarms the lead without a hit. Otherwise the age
+   becomes :math:`k`.
+3. An unarmed lead whose sample rises or falls, while :math:`h` is zero, is
+   armed with that polarity, age 0 and the sample's time stamp as its onset.
+
+A lead disarmed in a sample is not armed again in the same sample. When
+:math:`W_{min} > W_{max}` no pulse is ever found.
+
+Marks
+-----
+
+The first hit on any lead starts a gather of three samples, the hit's own and
+the two after it, and sets :math:`h` to 48. In the third sample of the gather
+the unit emits one mark. Its leads are those that hit in any of the three
+samples, and its onset is the earliest onset among those hits. In the same
+sample every lead is disarmed. :math:`h` then counts down by one in every
+later sample, so no lead can arm until 48 samples after the first hit. A
+pacing pulse of up to 40 samples, including the second phase of a biphasic
+pulse, therefore gives one mark, whichever leads see it. While ``enable_i``
+stays high, consecutive marks are more than 48 accepted samples apart.
+
+In a sample in which ``enable_i`` is low, every lead is disarmed and the
+gather and :math:`h` are cleared. At the start of a run the same state is
+cleared.
+
+``mark_valid_o`` is asserted in the cycle after the strobe of the third
+gather sample, with ``mark_o.tick`` and ``mark_o.phase`` set to the onset and
+``mark_o.leads`` to the leads of the mark. ``count_o`` is incremented in the
+same cycle.
+
+Blanking windows
+----------------
+
+Every mark also asserts ``blank_valid_o`` and gives a window of inclusive tick
+indices in two domains. The energy domain is the tick bus index, which equals
+the decimator's sample index. The timing domain is the index of the
+decimator's timing branch samples. With :math:`\tau_0` the mark's tick and
+:math:`L = \max(1, \texttt{blank\_length\_i})`, the new window is
+
+.. math::
+
+   f = \tau_0 + 3, \qquad \ell = f + L - 1
+
+and it becomes ``blank_o.energy`` = :math:`[f, \ell]` and ``blank_o.timing``
+= :math:`[f, \ell + 20]`, unless an earlier window exists since the last
+reset or soft reset. With :math:`f_E` and :math:`f_T` the first ticks of the
+latest window in the two domains and :math:`\ell_{prev}` its last tick in the
+energy domain, the new window is merged with it as follows:
+
+- if :math:`f \le \ell_{prev} + 5`, the energy window becomes
+  :math:`[f_E, \max(\ell_{prev}, \ell)]`
+- if :math:`f \le \ell_{prev} + 25`, the timing window starts at :math:`f_T`
+  instead of :math:`f`
+
+The timing window always ends 20 ticks after the energy window. For the QRS
+detector, a tick whose index lies inside the latest window of its domain is
+blanked.
+
+Windows merge across a gap of up to four ticks, and not only when they touch,
+because a window can reach the QRS detector almost four ticks before its first
+tick (see below). Ticks of the previous window may then still be on their way,
+and replacing that window would unblank them. The merge also blanks the short
+gap between the two windows.
+
+Both offsets are derived from the filters in ``rtl/rbl_pkg.sv``. The start
+offset (``PacerBlankStart``) is the first tick that the pulse reaches through
+a decimator tap above 1 % of the largest tap. The decimator's kernel from a
+CIC sample to a tick sample has 279 taps with its centre at tap 139, and taps
+53 to 225 are above 1 % of the largest (``PacerKernelReach`` of 86 taps on
+each side). A pulse can start up to three CIC samples before the sample that
+arms its lead (``PacerOnsetLead``). Tick :math:`\tau_0 + 2` reaches such a
+sample through tap 50 at most, and tick :math:`\tau_0 + 3` through tap 66 at
+the earliest phase, so the offset is 3 at every phase. The timing branch adds
+its 21-tap span (``TimingTaps - 1`` ticks) at the end. The window length must
+cover the rest of the pulse's response. A 2 ms pulse stays above the 1 %
+criterion in the decimator output up to :math:`\tau_0 + 17`, and the reset
+length of 24 ticks ends the energy window at :math:`\tau_0 + 26`, which
+leaves nine ticks for the conditioning filters to ring down. A longer window
+costs the paced QRS complex that follows the pulse. In the records its
+upstroke reaches the decimator output about 26 ticks after the mark's tick.
+
+Arrival of a window
+-------------------
+
+A mark is emitted at most :math:`\varphi_0 + W_{max} + 2 \le 57` samples
+after the first sample of its tick, and the first blanked tick is delivered by
+the decimator 63 samples plus 286 cycles after it. Since the decimator's
+samples are 512 cycles apart, ``blank_valid_o`` comes at least 3,357 cycles
+before ``sample_valid_o`` of the window's first tick, at least 3,425 cycles
+before that tick's ``timing_valid_o``, and further still before the tick bus
+delivers it. This is why the register clamps :math:`W_{max}` to 40.
+
+A window can also come early. The first hit comes at least one sample after
+the onset and the mark two samples later, so ``blank_valid_o`` can precede
+the window's first tick by up to 60 samples and 286 cycles, almost four
+ticks. The merge margin of five ticks (``PacerMergeTicks``) covers this and
+leaves the QRS detector one tick to consume each delivered tick.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Reset
+     - Effect
+   * - ``PACER_CTRL.ENABLE``
+     - 1
+     - 1
+     - detector on
+   * - ``PACER_SLOPE``
+     - 16
+     - 2,200
+     - slope threshold :math:`T` in CIC LSB
+   * - ``PACER_WIDTH`` [7:0]
+     - 8
+     - 2
+     - shortest pulse, used as at least 1
+   * - ``PACER_WIDTH`` [15:8]
+     - 8
+     - 36
+     - longest pulse, used as at most 40
+   * - ``PACER_BLANK``
+     - 8
+     - 24
+     - window length in ticks, used as at least 1
+   * - ``PACER_COUNT``
+     - 32
+     - 0
+     - ``count_o``, read only
+
+The reset values are chosen for the front-end gain that the records use,
+where 1 mV at the electrodes is 1/144 of full scale, or about 7,282 LSB at
+the CIC output. A 1 mV edge gives a peak first difference of about 2,400 to
+4,400 LSB, depending on the pulse width and its phase against the CIC samples
+(the narrowest pulses give the least), and the
+modulator's quantization noise alone gives an RMS difference of about 370 LSB,
+with rare peaks above 2,000 LSB. The noise is strongest near 8 kHz, so such a
+peak is usually followed by one of the opposite sign in the next sample. The
+threshold of 2,200 LSB detects every pulse of 0.1 to 2 ms with at least
+1.5 mV on one lead in use, in either polarity, with or without a recharge
+tail. A pulse of 2 ms gives a hit at an age of 31 to 33 samples and a pulse of
+0.1 ms at an age of 2 or 3, never 1, because the CIC spreads each edge over
+three to four samples. The shortest width of 2 therefore costs no pulse and
+rejects the one-sample noise pairs.
+
+With these values the unit gives no mark for QRS complexes (their steepest
+slope stays below 500 LSB per sample), for broadband noise bursts of up to
+100 µV RMS, or for a lead that steps to a rail and back.
+
+Verification
+------------
+
+The testbench ``dv/unit/pacer_detector/tb_pacer_detector.sv`` builds
+three-lead signals at 512 kHz, runs them through behavioural second-order
+modulators and an integer CIC model, and drives the unit with the CIC samples
+and the timebase as the decimator and the registers would. It logs every
+accepted sample with the inputs the unit sampled, every mark and window, and
+the pulses it injected. The post-check ``dv/unit/pacer_detector/check_pacer.py``
+recomputes every mark, window and count from the log with the rules on this
+page and checks that every injected pulse gets exactly one mark and that
+nothing else does. The CIC strobes come every 16 cycles in the testbench,
+which the unit accepts because it handles a sample in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+   * - ``pacer_pulses``
+     - 36 paced beats, pulses of 0.1 to 2 ms and 1.5 to 20 mV, both polarities, half with a recharge tail, 30 µV noise
+     - pass, 36 marks, none missed or false
+   * - ``pacer_small_pulses``
+     - as above at 1.5 to 1.6 mV on one lead, the other leads at half to all of it or nothing
+     - pass, 36 marks, none missed or false
+   * - ``pacer_coincidence``
+     - 24 pulses on one, two or three leads with mixed polarities
+     - pass, one mark each with the right leads
+   * - ``pacer_window``
+     - pulse pairs 4 to 80 ms apart, each followed by a biphasic pulse
+     - pass, 30 marks, windows merged in both domains, in the timing domain only, or not at all, biphasic pulses marked once
+   * - ``pacer_qrs``
+     - 40 complexes of 2 to 5 mV, half of them with a sigma of 3 to 6 ms, at 240 beats per minute
+     - pass, no mark
+   * - ``pacer_muscle``
+     - 12 bursts of 50 to 100 µV RMS broadband noise for 0.2 to 0.5 s
+     - pass, no mark
+   * - ``pacer_lead_off``
+     - steps to 1.0, -1.0, 0.95 and 0.6 of full scale and back after 10 to 100 ms, and steps to within 0.4 of full scale that stay
+     - pass, no mark
+   * - ``pacer_controls``
+     - enable off, lead masks, usable flags, width limits at 0, 8, 10 and 200, window lengths 0 and 255, the largest threshold, a stop and a clear in the middle of a pulse, enable toggled in a gather
+     - pass, marks only where the settings allow
+
+Every test is bit-exact against the model. The tests run with a random
+initial state and assertions on. The unit has not yet run at the top level.

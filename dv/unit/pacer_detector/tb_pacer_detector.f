@@ -1,0 +1,1 @@
+dv/unit/pacer_detector/tb_pacer_detector.sv

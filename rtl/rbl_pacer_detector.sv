@@ -1,0 +1,362 @@
+// Pacer pulse detector
+
+module rbl_pacer_detector
+  import rbl_pkg::*;
+#(
+    parameter rbl_cfg_t Cfg = DefaultCfg
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       run_i,
+    input  logic                       enable_i,
+    input  logic        [        15:0] slope_threshold_i,
+    input  logic        [         7:0] width_min_i,
+    input  logic        [         7:0] width_max_i,
+    input  logic        [         7:0] blank_length_i,
+    input  tick_t                      timebase_i,
+    input  logic                       cic_valid_i,
+    input  cic_sample_t                cic_i,
+    input  logic        [NumLeads-1:0] usable_i,
+    input  logic        [NumLeads-1:0] lead_enable_i,
+    output logic                       mark_valid_o,
+    output pacer_mark_t                mark_o,
+    output logic                       blank_valid_o,
+    output blank_t                     blank_o,
+    output logic        [        31:0] count_o
+);
+
+  localparam int unsigned PhaseWidth = $clog2(SamplesPerTick);
+  localparam int unsigned DifferenceWidth = CicWidth + 1;
+  localparam int unsigned GuardWidth = $clog2(PacerGuardSamples + 1);
+  localparam int unsigned HoldWidth = $clog2(PacerHoldoffSamples + 1);
+  localparam int unsigned AgeWidth = $clog2(PacerWidthMaxLimit + 2);
+  localparam int unsigned GatherWidth = $clog2(PacerGatherSamples);
+  localparam int unsigned WidthFieldWidth = 8;
+
+  typedef logic signed [CicWidth-1:0] cic_value_t;
+  typedef logic signed [DifferenceWidth-1:0] difference_t;
+  typedef logic [GuardWidth-1:0] guard_t;
+  typedef logic [HoldWidth-1:0] hold_t;
+  typedef logic [AgeWidth-1:0] age_t;
+  typedef logic [GatherWidth-1:0] gather_t;
+  typedef logic [WidthFieldWidth-1:0] width_t;
+
+  // Time stamp of one 16 kHz sample, ordered as one number
+  typedef struct packed {
+    tick_t tick;
+    logic [PhaseWidth-1:0] phase;
+  } stamp_t;
+
+  localparam cic_value_t RailHigh = cic_value_t'(PacerRailLevel);
+  localparam cic_value_t RailLow = -cic_value_t'(PacerRailLevel);
+
+  if (Cfg.Leads != NumLeads) begin : g_lead_count
+    $error("rbl_pacer_detector is built for exactly %0d leads", NumLeads);
+  end
+
+  logic running;
+  logic accept;
+  logic [PhaseWidth-1:0] phase_q;
+  stamp_t stamp;
+
+  // Per lead state
+  cic_value_t [NumLeads-1:0] previous_q;
+  guard_t [NumLeads-1:0] guard_q;
+  logic [NumLeads-1:0] armed_q;
+  logic [NumLeads-1:0] rising_q;
+  age_t [NumLeads-1:0] age_q;
+  stamp_t [NumLeads-1:0] onset_q;
+
+  // Per lead tests of the current sample
+  difference_t [NumLeads-1:0] difference;
+  logic [NumLeads-1:0] rises;
+  logic [NumLeads-1:0] falls;
+  logic [NumLeads-1:0] railed;
+  logic [NumLeads-1:0] in_use;
+  logic [NumLeads-1:0] hit;
+  logic [NumLeads-1:0] keep;
+  logic [NumLeads-1:0] arm;
+  age_t [NumLeads-1:0] age_next;
+
+  // Shared gather and hold state
+  hold_t hold_q;
+  logic gather_q;
+  gather_t gather_count_q;
+  logic [NumLeads-1:0] gather_leads_q;
+  stamp_t gather_onset_q;
+  logic gather_start;
+  logic emit;
+  logic [NumLeads-1:0] mark_leads;
+  stamp_t mark_onset;
+  logic hit_seen;
+  stamp_t hit_onset;
+
+  // Effective register values
+  difference_t threshold;
+  width_t width_min;
+  width_t width_max;
+  tick_t blank_length;
+
+  // Windows, whose timing copy ends PacerTimingExtra ticks after the energy copy
+  logic window_valid_q;
+  tick_t energy_first_q;
+  tick_t timing_first_q;
+  tick_t window_last_q;
+  tick_t new_first;
+  tick_t new_last;
+  logic extend_energy;
+  logic extend_timing;
+  tick_t energy_first;
+  tick_t timing_first;
+  tick_t window_last;
+
+  logic mark_valid_q;
+  pacer_mark_t mark_q;
+  logic [31:0] count_q;
+
+  assign running = run_i & ~clear_i;
+  assign accept = cic_valid_i & running;
+
+  // Clamp the register values
+  assign threshold = difference_t'(slope_threshold_i);
+  assign width_min = (width_min_i == '0) ? width_t'(1) : width_min_i;
+  assign width_max = (width_max_i > width_t'(PacerWidthMaxLimit)) ? width_t'(PacerWidthMaxLimit)
+                                                                  : width_max_i;
+  assign blank_length = (blank_length_i == '0) ? tick_t'(1) : tick_t'(blank_length_i);
+
+  // Count the sample phase within the tick, restarting with the decimator
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (!running) begin
+      phase_q <= '0;
+    end else if (accept) begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  assign stamp = '{tick: timebase_i, phase: phase_q};
+
+  // Slope, rail and width tests per lead
+  always_comb begin
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      cic_value_t value;
+      logic opposite;
+      value = cic_value_t'(cic_i.value[lead]);
+      difference[lead] = difference_t'(value) - difference_t'(previous_q[lead]);
+      rises[lead] = difference[lead] > threshold;
+      falls[lead] = difference[lead] < -threshold;
+      railed[lead] = (value >= RailHigh) || (value <= RailLow);
+      in_use[lead] = enable_i && lead_enable_i[lead] && usable_i[lead] && guard_q[lead] == '0
+                  && !railed[lead];
+
+      age_next[lead] = age_q[lead] + 1'b1;
+      opposite = rising_q[lead] ? falls[lead] : rises[lead];
+      hit[lead] = in_use[lead] && armed_q[lead] && opposite
+               && width_t'(age_next[lead]) >= width_min && width_t'(age_next[lead]) <= width_max;
+      keep[lead] = in_use[lead] && armed_q[lead] && !opposite
+                && width_t'(age_next[lead]) <= width_max;
+      arm[lead] = in_use[lead] && !armed_q[lead] && hold_q == '0 && (rises[lead] || falls[lead]);
+    end
+  end
+
+  // Earliest onset among the leads that hit in this sample
+  always_comb begin
+    hit_seen  = 1'b0;
+    hit_onset = '0;
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      if (hit[lead] && (!hit_seen || onset_q[lead] < hit_onset)) begin
+        hit_onset = onset_q[lead];
+      end
+      hit_seen = hit_seen | hit[lead];
+    end
+  end
+
+  // Gather the leads of one pulse over three samples
+  assign gather_start = enable_i && !gather_q && hit_seen;
+  assign emit = enable_i && gather_q && gather_count_q == gather_t'(PacerGatherSamples - 1);
+  assign mark_leads = gather_leads_q | hit;
+  assign mark_onset = (hit_seen && hit_onset < gather_onset_q) ? hit_onset : gather_onset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_q <= '0;
+      guard_q <= {NumLeads{guard_t'(PacerGuardSamples)}};
+      armed_q <= '0;
+      rising_q <= '0;
+      age_q <= '0;
+      onset_q <= '0;
+      hold_q <= '0;
+      gather_q <= 1'b0;
+      gather_count_q <= '0;
+      gather_leads_q <= '0;
+      gather_onset_q <= '0;
+    end else if (!running) begin
+      previous_q <= '0;
+      guard_q <= {NumLeads{guard_t'(PacerGuardSamples)}};
+      armed_q <= '0;
+      rising_q <= '0;
+      age_q <= '0;
+      onset_q <= '0;
+      hold_q <= '0;
+      gather_q <= 1'b0;
+      gather_count_q <= '0;
+      gather_leads_q <= '0;
+      gather_onset_q <= '0;
+    end else if (accept) begin
+      for (int lead = 0; lead < NumLeads; lead++) begin
+        previous_q[lead] <= cic_value_t'(cic_i.value[lead]);
+
+        // Keep a lead out of use near a rail
+        if (railed[lead]) begin
+          guard_q[lead] <= guard_t'(PacerGuardSamples);
+        end else if (guard_q[lead] != '0) begin
+          guard_q[lead] <= guard_q[lead] - 1'b1;
+        end
+
+        // Arm on a steep slope, age while waiting for the opposite one
+        if (arm[lead]) begin
+          rising_q[lead] <= rises[lead];
+          age_q[lead] <= '0;
+          onset_q[lead] <= stamp;
+        end else if (keep[lead]) begin
+          age_q[lead] <= age_next[lead];
+        end
+      end
+      armed_q <= (enable_i && !emit) ? (keep | arm) : '0;
+
+      // Hold off arming after the first hit of a pulse
+      if (!enable_i) begin
+        hold_q <= '0;
+      end else if (gather_start) begin
+        hold_q <= hold_t'(PacerHoldoffSamples);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+
+      if (!enable_i || emit) begin
+        gather_q <= 1'b0;
+        gather_count_q <= '0;
+        gather_leads_q <= '0;
+      end else if (gather_start) begin
+        gather_q <= 1'b1;
+        gather_count_q <= gather_t'(1);
+        gather_leads_q <= hit;
+        gather_onset_q <= hit_onset;
+      end else if (gather_q) begin
+        gather_count_q <= gather_count_q + 1'b1;
+        gather_leads_q <= mark_leads;
+        gather_onset_q <= mark_onset;
+      end
+    end
+  end
+
+  // Open a new window or extend the latest one, in each domain
+  assign new_first = mark_onset.tick + tick_t'(PacerBlankStart);
+  assign new_last = new_first + blank_length - tick_t'(1);
+  assign extend_energy = window_valid_q && new_first <= window_last_q + tick_t'(PacerMergeTicks);
+  assign extend_timing = window_valid_q
+                      && new_first <= window_last_q + tick_t'(PacerTimingExtra) + tick_t'(PacerMergeTicks);
+  assign energy_first = extend_energy ? energy_first_q : new_first;
+  assign timing_first = extend_timing ? timing_first_q : new_first;
+  assign window_last = (extend_energy && window_last_q > new_last) ? window_last_q : new_last;
+
+  // Publish the mark, the window and the count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= 1'b0;
+      mark_q <= '0;
+      count_q <= '0;
+      window_valid_q <= 1'b0;
+      energy_first_q <= '0;
+      timing_first_q <= '0;
+      window_last_q <= '0;
+    end else if (clear_i) begin
+      mark_valid_q <= 1'b0;
+      mark_q <= '0;
+      count_q <= '0;
+      window_valid_q <= 1'b0;
+      energy_first_q <= '0;
+      timing_first_q <= '0;
+      window_last_q <= '0;
+    end else begin
+      mark_valid_q <= accept && emit;
+      if (accept && emit) begin
+        mark_q <= '{tick: mark_onset.tick, phase: mark_onset.phase, leads: mark_leads};
+        count_q <= count_q + 1'b1;
+        window_valid_q <= 1'b1;
+        energy_first_q <= energy_first;
+        timing_first_q <= timing_first;
+        window_last_q <= window_last;
+      end
+    end
+  end
+
+  assign mark_valid_o = mark_valid_q;
+  assign mark_o = mark_q;
+  assign blank_valid_o = mark_valid_q;
+  assign blank_o = '{
+          energy: '{first: energy_first_q, last: window_last_q},
+          timing: '{first: timing_first_q, last: window_last_q + tick_t'(PacerTimingExtra)}
+      };
+  assign count_o = count_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam int unsigned SpacingWidth = $clog2(PacerHoldoffSamples + 1);
+  logic [SpacingWidth-1:0] spacing_q;
+  logic marked_q;
+
+  // Count accepted samples since the last mark, saturating at the hold-off.
+  // A sample with the detector disabled lifts the rule, because it clears the hold-off.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_q <= '0;
+      marked_q  <= 1'b0;
+    end else if (clear_i || (accept && !enable_i)) begin
+      spacing_q <= '0;
+      marked_q  <= 1'b0;
+    end else if (accept && emit) begin
+      spacing_q <= '0;
+      marked_q  <= 1'b1;
+    end else if (accept && spacing_q != SpacingWidth'(PacerHoldoffSamples)) begin
+      spacing_q <= spacing_q + 1'b1;
+    end
+  end
+
+  a_mark_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && emit && marked_q |-> spacing_q == SpacingWidth'(PacerHoldoffSamples));
+
+  a_mark_has_leads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_q |-> mark_q.leads != '0);
+
+  a_mark_single_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_q |=> !mark_valid_q);
+
+  a_blank_with_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    blank_valid_o |-> mark_valid_o && window_valid_q);
+
+  a_window_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    blank_valid_o |-> blank_o.energy.first <= blank_o.energy.last
+      && blank_o.energy.first <= mark_o.tick + tick_t'(PacerBlankStart)
+      && blank_o.energy.last >= mark_o.tick + tick_t'(PacerBlankStart)
+      && blank_o.timing.first <= blank_o.energy.first
+      && blank_o.timing.last == blank_o.energy.last + tick_t'(PacerTimingExtra));
+
+  a_window_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    accept && emit && extend_energy |-> window_last >= window_last_q && extend_timing);
+
+  a_gather_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gather_q |-> gather_count_q < gather_t'(PacerGatherSamples));
+
+  a_hold_covers_gather :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gather_q && enable_i |-> hold_q != '0);
+`endif
+
+endmodule
