@@ -3,8 +3,12 @@ Design review
 
 The architecture was reviewed before design work by reviewers who worked
 concrete cases through the requirements and the plan. A second reading of the
-plan against the requirements added five cases (rows 15 to 19). Every case
-below held for the plan and was fixed in it. The last column names the test
+plan against the requirements added five cases (rows 15 to 19). The R-sync
+timing was then revised, because the first build missed the jitter target,
+and the revision and the units still to be built were reviewed the same way
+(rows 20 to 26). The detector's timing specification was reviewed on its own
+before its RTL was written (rows 27 to 33). Every case
+below held for the plan, and each row gives its fix or the reason for none. The last column names the test
 or run that covers the case, as registered in ``dv/lists``. A row whose test
 does not exist yet says so, and the known-issues page lists it.
 
@@ -112,3 +116,73 @@ does not exist yet says so, and the known-issues page lists it.
      - high
      - The window starts at least 96 ticks before the fiducial and the refractory period is at least 198 ticks, so every static feature is final by 221 ticks after the fiducial, before the earliest next allocation at 222 ticks. The beat tracker asserts it.
      - ``tracker_rr240``, and the beat tracker's assertion in every tracker and top-level test
+   * - 20
+     - A delay equalizer after the conditioning chain at 0.5 Hz and 40 Hz costs about 19 ms to flatten the chain down to 3 Hz, so the latency reaches 51.6 ms, and the high-pass still moves the apex of a wide complex (sigma 40 ms) about 7 ms earlier.
+     - high
+     - No equalizer. Timing has its own branch: the decimator output through a fixed linear-phase FIR that rejects the mains frequency and its harmonics, with no high-pass or selectable low-pass, and a held baseline in the detector. Its delay is 10 ticks at every filter setting.
+     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm`` (latency and spread, listed as known failures on the spread), ``top_rsync_30`` to ``top_rsync_240``
+   * - 21
+     - The fiducial on the largest absolute value swaps between an R wave of +1.0 mV and an S wave of -0.95 mV 20 ms later, and a three-point fit on a narrow complex with 10 uV rms noise is off by about 0.45 tick rms.
+     - high
+     - Each lead's peak term keeps its learned dominant polarity, and the apex is refined by a 13-point least-squares quadratic fit.
+     - ``qrs_apex_narrow_low_noise``, ``qrs_polarity_mode``, ``qrs_apex_mix_*``
+   * - 22
+     - An undersensed pacer spike 10 ms after a native R wave leaves an artefact inside the confirmation span, takes the fiducial and fires R-sync 10 ms late.
+     - high
+     - Blanked ticks are zero in the detection energy and in the timing peak signal, and a beat whose fit points or confirmation span touch a blanking window gets no R-sync and the pacer flag.
+     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``
+   * - 23
+     - With no model loaded, or a model that reads no post-RR, a rhythm unit fed by verdicts, which retire at once, never sees a pause.
+     - high
+     - The rhythm unit works from beat records, which wait for the verdict, the window end and post-RR or its timeout.
+     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``
+   * - 24
+     - A 384-word snippet under a 40-cycle WREADY stall overflows a small FIFO mid-record, so the head stops for good or software reads a valid header over stale words.
+     - high
+     - A snippet is admitted or dropped whole before its first read, its reads are paced by FIFO credit, and a snippet overtaken by the history is completed with a truncated flag in a status word written last.
+     - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``
+   * - 25
+     - With D equal to W and a fraction of -0.3 tick, the pulse is due before the decision that allows it, so about half the beats lose their pulse or fire late.
+     - medium
+     - D is clamped to at least W + 1 (25), and the detector page states the cycle origin of the fraction.
+     - ``qrs_apex_min_delay``
+   * - 26
+     - A filter commit while a QRS complex is in the chain changes the delay of that one complex.
+     - medium
+     - Moot for the high-pass and low-pass, which the timing branch does not use. A beat whose fit points straddle a mains setting change gets no R-sync and the settling flag.
+     - ``qrs_mains_change``, ``decimator_timing_switch``
+   * - 27
+     - The 21-tap timing FIR merges an R wave with an S, q or notch within 20 ms and moves the apex by up to 2.4 ticks (6 ticks on a notched R), so a mixed record spreads by about 3.4 ticks with no noise at all.
+     - high
+     - None in this design. The timing FIR stays, and the detector page states the limitation. The known-issues page lists the measured spread and the next step, which is a timing signal without the 20 ms average.
+     - ``qrs_apex_mix_*`` (known failures)
+   * - 28
+     - On a wide complex (sigma 40 ms) with 10 to 20 uV rms noise, the 13-point fit and its half-tick clamp give 4.5 to 10 ticks of spread.
+     - high
+     - None in this design. A fit of a wide complex over its flanks does not end within the confirmation lag, so the detector page states the limitation and the known-issues page lists it.
+     - ``qrs_apex_mix_*`` (broad complexes)
+   * - 29
+     - The held baseline removes the offset of 0.5 mV wander at 0.3 Hz but not its slope, which moves the apex of a wide complex by up to 1.6 ticks.
+     - high
+     - None in this design. The detector page states the limitation.
+     - ``qrs_apex_mix_*`` (records with wander)
+   * - 30
+     - Learned polarity locks onto a wide S wave after the timing FIR, and pulses land 23 to 27 ticks late.
+     - high
+     - ``RSYNC_POLARITY`` forces each lead's polarity, and a lead's learned polarity restarts whenever the lead leaves use.
+     - ``qrs_polarity_mode``, ``regs_access``
+   * - 31
+     - At D = 31 the latency margin to 50 ms is 0.64 ms, smaller than the apex errors.
+     - high
+     - D is clamped to 25 to 29, which gives 43.4 to 47.4 ms for a symmetric complex.
+     - ``qrs_settings_high``, ``regs_access``
+   * - 32
+     - A pulse width of 250 ticks at 240 bpm keeps ``rsync_o`` high, so later beats give no edge.
+     - medium
+     - The width is clamped to 1 to 191 ticks.
+     - ``qrs_settings_high``, ``qrs_rr240``, ``regs_access``
+   * - 33
+     - The settling span after a mains change takes the pulse from clean beats whose fit points all use one setting.
+     - low
+     - Only a beat whose fit points straddle the change is settling.
+     - ``qrs_mains_change``

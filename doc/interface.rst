@@ -262,13 +262,13 @@ Register map
    * - 0x080
      - ``RSYNC_DELAY``
      - RW
-     - 24
-     - [5:0] ticks from fiducial to R-sync, clamped to 24..32
+     - 25
+     - [5:0] D, ticks from fiducial to R-sync, clamped to 25..29
    * - 0x084
      - ``RSYNC_WIDTH``
      - RW
      - 10
-     - [7:0] pulse width in ticks, clamped to at least 1
+     - [7:0] pulse width in ticks, clamped to 1..191
    * - 0x088
      - ``REFRACTORY``
      - RW
@@ -284,6 +284,11 @@ Register map
      - RW
      - 0x7
      - [2:0] leads used by the detector
+   * - 0x094
+     - ``RSYNC_POLARITY``
+     - RW
+     - 0
+     - [2k+1:2k] R-sync polarity of lead k: 0 or 3 learned, 1 positive, 2 negative
    * - 0x0A0
      - ``PRE_FIDUCIAL``
      - RW

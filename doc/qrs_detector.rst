@@ -3,17 +3,23 @@ QRS detector
 
 The QRS detector (``rbl_qrs_detector``) finds every QRS complex on the tick
 bus, reports its fiducial tick to the beat tracker, drives the R-sync pin and
-keeps the beat-free watermark. It uses two signals. A smoothed derivative
-energy, summed over the leads in use, decides that a beat is present. A peak
-signal, the distance of each conditioned sample from a slow baseline, summed
-over the same leads, places the fiducial. A beat is normally decided exactly
-24 ticks after its fiducial, and R-sync is asserted a fixed D ticks after the
-fiducial, so the pin has a constant latency from the R apex.
+keeps the beat-free watermark. Detection and timing use different signals. A
+smoothed derivative energy of the conditioned samples, summed over the leads
+in use, decides that a beat is present. A timing peak signal, built from the
+decimator's timing branch, places the fiducial. The timing branch is a fixed
+linear-phase FIR (see the decimator page), so its delay is the same for every
+complex shape and every high-pass and low-pass setting. The peak signal takes
+each lead's deviation from a held baseline in that lead's learned polarity
+and sums the leads. The fiducial is the tick of the largest peak value near
+the detection, refined to a fraction of a tick by a quadratic fit. A beat is
+normally decided exactly 24 ticks after its fiducial, and R-sync rises D
+ticks plus the fraction after it, so the pin has a constant latency from the
+R apex at the modulator input.
 
 All arithmetic below is on integers. ``>>`` is a logical right shift of an
 unsigned value and ``>>>`` an arithmetic right shift of a signed value, which
 rounds toward minus infinity. Widths are exact, and no result ever overflows
-its width.
+its width. Differences of tick indices are taken on the full indices.
 
 Ports
 -----
@@ -33,6 +39,18 @@ Ports
      - in
      - logic
      - synchronous return to the reset state
+   * - ``timing_valid_i``
+     - in
+     - logic
+     - one-cycle strobe per tick from the decimator's timing branch
+   * - ``timing_i``
+     - in
+     - ``sample_t [NumLeads-1:0]``
+     - timing sample per lead, valid with ``timing_valid_i``
+   * - ``timing_mains_60_i``
+     - in
+     - logic
+     - mains setting that produced ``timing_i``, 1 for 60 Hz
    * - ``tick_valid_i``
      - in
      - logic
@@ -45,14 +63,23 @@ Ports
      - in
      - 3 bits
      - leads whose lead-off and saturation flags are clear, valid with the strobe
-   * - ``blank_i``
+   * - ``blank_valid_i``
      - in
      - logic
-     - blanking of the tick, valid with the strobe
+     - one-cycle strobe when a pacer blanking window opens or is extended
+   * - ``blank_i``
+     - in
+     - ``blank_t``
+     - blanking window, valid with ``blank_valid_i``
    * - ``lead_enable_i``
      - in
      - 3 bits
      - leads that software allows the detector to use
+   * - ``polarity_mode_i``
+     - in
+     - 6 bits
+     - timing polarity of lead k in bits [2k+1:2k]: 0 learned, 1 positive, 2
+       negative, 3 learned
    * - ``rsync_delay_i``
      - in
      - 6 bits
@@ -98,8 +125,8 @@ Ports
      - logic
      - one-cycle pulse for each dropped candidate
 
-The five register inputs are sampled in the cycle of each tick strobe and
-clamped before use:
+The register inputs are sampled in the cycle of each tick strobe and clamped
+before use:
 
 .. list-table::
    :header-rows: 1
@@ -107,32 +134,55 @@ clamped before use:
    * - Input
      - Value used
    * - ``rsync_delay_i``
-     - D, clamped to 24..32 (``RsyncDelayMin``, ``RsyncDelayMax``)
+     - D, clamped to 25..29 (``RsyncDelayMin``, ``RsyncDelayMax``)
    * - ``rsync_width_i``
-     - clamped to at least 1
+     - w, clamped to 1..191 (``RsyncWidthMax``)
    * - ``refractory_i``
      - R, clamped to at least 198 (``RefractoryFloor``)
    * - ``pause_i``
      - P, clamped to 400..3000 (``PauseMin``, ``PauseMax``)
-   * - ``lead_enable_i``
-     - used as it is
+   * - ``lead_enable_i``, ``polarity_mode_i``
+     - used as they are
+
+``RsyncDelayMin`` is ``ConfirmTicks + 1``. ``RsyncDelayMax`` is
+``(84 - TimingTaps) / 2 - 2`` = 29, two ticks below the largest D that keeps
+the latency of a perfectly placed apex under 50 ms, so that an apex placed up
+to two ticks late still meets the limit (see R-sync latency).
+``RsyncWidthMax`` is 191. Two rises are at least ``RefractoryFloor - (RsyncDelayMax -
+RsyncDelayMin)`` = 194 ticks apart, because fiducials are at least 198 ticks
+apart and D can fall by at most 4 between them, so every pulse falls before
+the next one rises and each beat gives its own edge.
 
 Tick timing
 -----------
 
-Ticks must be at least 8 cycles apart, strobe to strobe, and the tick index
-must rise by exactly one from each strobe to the next. The first strobe after
-reset or ``clear_i`` may carry any index. An assertion checks both rules. The
-tick index n below is ``tick_i.index`` of the strobe.
+Tick strobes must be at least 32 cycles apart (``MinTickSpacing``), and the
+tick index must rise by exactly one from each strobe to the next. The first
+strobe after reset or ``clear_i`` may carry any index. The tick index n below
+is ``tick_i.index`` of the strobe, and ``c(n)`` is the cycle of that strobe.
 
-Every output changes only in the cycle ``c + 6``, where ``c`` is the cycle in
-which the strobe of the tick that causes the change is high. A fiducial
-reported while tick n is processed raises ``fiducial_valid_o`` in cycle
-``c(n) + 6`` for that one cycle, with ``fiducial_o``, ``watermark_o`` and the
-counters updated in the same cycle. ``rsync_o`` rises in cycle
-``c(F + D) + 6`` and falls in cycle ``c(F + D + width) + 6``. The only
-exceptions are the resets: ``rst_ni`` clears the outputs at once and
-``clear_i`` in the cycle after it is high.
+Every output changes only in the output cycle ``u(n) = c(n) + 28``
+(``OutputLatency``) of the tick n whose processing causes the change, with
+two exceptions: the rising and falling edges of ``rsync_o``, which are timed
+in cycles as given under R-sync, and the resets. A fiducial reported while
+tick n is processed raises ``fiducial_valid_o`` in cycle ``u(n)`` for that one
+cycle, with ``fiducial_o``, ``watermark_o`` and the counters updated in the
+same cycle. ``rst_ni`` clears the outputs at once and ``clear_i`` in the
+cycle after it is high.
+
+Timing samples
+^^^^^^^^^^^^^^
+
+The timing sample of tick n is the timing-branch output whose newest
+decimator sample is the decimator sample of tick n. It arrives on
+``timing_valid_i`` before the tick bus carries tick n, because the
+conditioning engine and signal quality add 121 cycles. The detector latches
+``timing_i`` and ``timing_mains_60_i`` on ``timing_valid_i`` and uses them
+with the next tick strobe. ``timing_valid_i`` must be high exactly once in
+the cycles after the previous tick strobe (or after reset or ``clear_i``) and
+before the strobe of tick n. Assertions check both halves of this rule. The
+setting latched with tick n is the mains setting ``M[n]`` of tick n (0 for
+50 Hz, 1 for 60 Hz).
 
 Per-tick signals
 ----------------
@@ -141,9 +191,11 @@ A lead k is in use at tick n when ``usable_i[k] & lead_enable_i[k]`` is set
 at the strobe of tick n. Each lead counts its consecutive ticks in use in an
 8-bit counter that saturates at 255 and returns to zero on a tick out of use.
 The lead has joined at tick n when the counter, including tick n, is 255.
-The delay keeps the lead out of both signals while its conditioning filters
-recover from lead-off, which otherwise looks like a QRS complex. Let ``x_k[n]`` be the 24-bit signed conditioned sample
-``tick_i.sample[k]``. Every per-lead register below is zero after reset.
+The delay keeps the lead out of both signals while its filters recover from
+lead-off, which otherwise looks like a QRS complex. Let ``x_k[n]`` be the
+24-bit signed conditioned sample ``tick_i.sample[k]`` and ``z_k[n]`` the
+24-bit signed timing sample of lead k. Every per-lead register below is zero
+after reset.
 
 Energy
 ^^^^^^
@@ -169,7 +221,8 @@ detector keeps ``f_k[n-1]`` and ``f_k[n-2]``.
      - ``|f_k[n] - f_k[n-2]| >> 11``
      - 16 bits unsigned
    * - energy ``e[n]``
-     - sum of ``a_k[n]^2`` over the leads joined at n
+     - sum of ``a_k[n]^2`` over the leads joined at n, or 0 when tick n is
+       energy-blanked
      - 34 bits unsigned
    * - smoothed energy ``s[n]``
      - ``s[n-1] - (s[n-1] >> 4) + e[n]``
@@ -177,16 +230,23 @@ detector keeps ``f_k[n-1]`` and ``f_k[n-2]``.
 
 ``s`` is a first-order smoother with a 16-tick time constant and a gain of
 16. The low-pass follows the sample until the lead joins, so a lead that
-returns from lead-off adds no step to the energy.
+returns from lead-off adds no step to the energy. The low-pass runs on
+energy-blanked ticks as on any other.
 
-Peak signal
-^^^^^^^^^^^
+Timing peak signal
+^^^^^^^^^^^^^^^^^^
 
-Each lead has a baseline accumulator ``b_k``, 30 bits signed. Its baseline
-value is ``B_k = b_k >>> 6`` (24 bits signed). The baselines follow the
-samples only on ticks where no QRS complex can be in progress. This holds at
-tick n when learning is still running, or when no detection is open and
-``s[n-1] < THR >> 1``, all as they stand before tick n is processed.
+Each lead has a baseline accumulator ``b_k``, 30 bits signed, on the timing
+samples. Its baseline value is ``B_k = b_k >>> 6`` (24 bits signed). The
+baselines follow the samples only on ticks where no QRS complex can be in
+progress. This holds at tick n when learning is still running, or when no
+detection is open and ``s[n-1] < THR >> 1``, all as they stand before tick n
+is processed. The bit is called ``track[n]``.
+
+Each lead also has a polarity ``g_k``. With mode 1 in ``polarity_mode_i`` it
+is +1, with mode 2 it is -1, and with mode 0 or 3 it is learned: -1 when the
+lead's polarity score ``Q_k`` (below) is negative and +1 otherwise. The mode
+is sampled at each tick strobe.
 
 .. list-table::
    :header-rows: 1
@@ -194,44 +254,136 @@ tick n when learning is still running, or when no detection is open and
    * - Quantity
      - Definition
      - Width
-   * - lead term, lead joined
-     - ``|x_k[n] - B_k|``, with ``B_k`` taken before this tick's update
+   * - deviation ``d_k[n]``
+     - ``z_k[n] - B_k``, with ``B_k`` taken before this tick's update
+     - 25 bits signed
+   * - lead term ``v_k[n]``
+     - ``max(g_k * d_k[n], 0)``, with ``g_k`` as it stands before tick n
      - 25 bits unsigned
    * - peak signal ``p[n]``
-     - sum of the lead terms over the leads joined at n
+     - 0 when tick n is timing-blanked, else the sum of ``v_k[n]`` over the
+       leads joined at n
      - 27 bits unsigned
-   * - baseline, lead joined and baselines following
-     - ``b_k = b_k + x_k[n] - (b_k >>> 6)``
+   * - baseline, lead joined and ``track[n]``
+     - ``b_k = b_k + z_k[n] - (b_k >>> 6)``
      - 30 bits signed
-   * - baseline, lead joined and baselines held
+   * - baseline, lead joined and not ``track[n]``
      - ``b_k`` unchanged
      - 30 bits signed
    * - baseline, lead not joined
-     - ``b_k = x_k[n] << 6``
+     - ``b_k = z_k[n] << 6``
      - 30 bits signed
 
-The baseline follows offset and wander with a time constant of 64 ticks and
+The baseline removes offset and wander with a time constant of 64 ticks and
 is held from before a QRS complex until after it, so it is flat across the
-complex and the largest ``p`` falls on the R apex for narrow and wide beats
-alike. A lead that joins starts its baseline at its own sample, so it adds
-no step to ``p``.
+complex. A lead that joins starts its baseline at its own sample, so it adds
+no step to ``p``. Because each lead term keeps the lead's own polarity, an R
+wave and a deep S wave of similar size cannot trade places from beat to beat,
+and the largest ``p`` falls on the extreme in the learned direction. Each
+lead term is clipped at zero before the sum, so a beat whose polarity differs
+from the learned one in some leads (a ventricular beat, for example) loses
+only those leads' terms and is still placed by the others.
+
+Lead polarity
+^^^^^^^^^^^^^
+
+Each lead has two extreme registers ``hi_k`` and ``lo_k`` (25 bits unsigned)
+and a polarity score ``Q_k`` (30 bits signed), all zero after reset. On a
+tick n where lead k is joined and either ``track[n]`` is clear or tick n is a
+learning tick with a learning count of at least 384 (``LearnSettleTicks``,
+see learning), the extremes take the tick's deviation:
+``hi_k = max(hi_k, d_k[n])`` and ``lo_k = max(lo_k, -d_k[n])``, where a
+negative argument counts as 0. The extremes are therefore taken over the
+ticks of each complex while the baselines are held, and over the settled
+part of learning.
+
+``Q_k`` changes as follows, always after this tick's extreme update:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Update of ``Q_k``
+   * - end of learning
+     - ``Q_k = hi_k - lo_k``
+   * - real-time fiducial reported (late or not), lead joined at T
+     - ``Q_k = Q_k - (Q_k >>> 3) + (hi_k - lo_k)``
+   * - a tick where lead k has not joined
+     - ``Q_k = 0``, before the events of the tick
+
+At the end of learning, at every report and at every pause expiry,
+``hi_k`` and ``lo_k`` of every lead return to zero once ``Q_k`` has been
+updated. ``Q_k`` is a leaky sum over about eight beats of how much the
+positive extreme exceeds the negative one, so a lead whose R and S waves are
+nearly equal keeps its polarity through single beats where noise swaps their
+sizes. The new ``g_k`` takes effect from the tick after the event. Because
+``Q_k`` is cleared while the lead is out, a lead that comes back from
+lead-off learns its polarity again from its first beat, in case the
+electrode was placed again the other way round.
+
+Learning reads the extremes on the timing samples, whose FIR attenuates a
+narrow wave more than a wide one. A lead whose narrow R is only a little
+taller than a wider S at the input can therefore learn the S as its dominant
+deflection, and every pulse of that lead then comes on the S wave. Where the
+lead placement is known, set the lead's mode to 1 or 2 so the learning is not
+used.
+
+Blanking windows
+----------------
+
+The pacer detector sends a window on ``blank_valid_i`` whenever one opens or
+is extended. ``blank_i.energy`` gives an inclusive range of tick indices in
+the energy domain, and ``blank_i.timing`` an inclusive range of timing
+sample indices, which are also tick indices because timing sample n is used
+with tick n. The detector keeps the latest window received. The window in
+force for tick n is the latest one received in a cycle before ``c(n)``. A
+window received in the cycle of a strobe is in force from the next tick.
+Only the latest window received before a strobe is applied, so an earlier
+window received between the same two strobes has no effect of its own.
+There is no window in force after reset or ``clear_i`` until the first one is
+received.
+
+Tick n is energy-blanked when it lies in the energy range of the window in
+force for tick n, and timing-blanked when it lies in its timing range. An
+energy-blanked tick contributes no energy, cannot open a detection and
+cannot register a noise peak. A timing-blanked tick has a peak value of 0.
+
+A window can arrive after some of its ticks were processed. While tick n is
+processed, before any other step, the window in force for tick n is also
+applied to everything already stored: every stored peak value of a tick in
+its timing range becomes 0. This covers the delay line, the three block
+entries, the open detection's candidate and its fallback. Applying the same
+window on every tick changes nothing after the first time.
+
+A tick m is marked when, while some tick n at or after m was processed, m
+lay in the energy range or the timing range of the window in force for n.
+The detector keeps ``since`` (16 bits, saturating at 65,535 and set to it
+after reset), the number of ticks since the latest marked tick. While tick
+n is processed it first becomes ``since + 1`` (saturating), and then, for
+each range ``[f, l]`` of the window in force with ``f <= n``, it becomes
+``min(since, n - min(l, n))``, with the difference saturated to 65,535. A
+real-time beat with timing apex tick ``Ft`` decided at tick T is paced when
+``since <= T - Ft + 6`` after that update, that is, when a marked tick lies
+in ``Ft - 6 .. T``, which covers its fit points and its confirmation span.
+A paced beat carries the pacer flag and gets no R-sync. A search-back beat
+always carries the pacer flag clear.
 
 Eligible ticks
-^^^^^^^^^^^^^^
+--------------
 
-The detector keeps an eligibility start ``E`` (48 bits, zero after reset).
-Tick n is eligible when learning is over and ``n >= E``, with ``E`` as it
-stood before tick n was processed. ``E`` moves forward when a fiducial is
-reported (this is the refractory period) and at a pause expiry. Only
-eligible ticks can open a detection, hold a peak or be a candidate.
+The detector keeps an eligibility start ``E`` (zero after reset). Tick n is
+eligible when learning is over and ``n >= E``, with ``E`` as it stood before
+tick n was processed. ``E`` moves forward when a fiducial is reported (this
+is the refractory period) and at a pause expiry. Only eligible ticks can
+open a detection, hold a peak or be a candidate.
 
 Peak span
-^^^^^^^^^
+---------
 
 The peak signal is kept as its maximum per 16-tick block. A block holds the
 ticks whose indices share every bit above bit 3. The detector keeps three
 block entries: the current block and the two blocks before it. Each entry is
-empty or holds a value, its tick and the blank bit of that tick.
+empty or holds a value and its tick.
 
 At tick n, if ``n mod 16 = 0``, the entries shift by one block (the oldest is
 lost and the current entry becomes empty). Then, if tick n is eligible,
@@ -243,6 +395,13 @@ after that write, and its tick. On equal values the older tick wins, so the
 span maximum is the earliest largest value of the eligible ticks from
 ``16 * floor(n / 16) - 32`` to n. Every entry is emptied when a fiducial is
 reported and at a pause expiry.
+
+Delay line
+^^^^^^^^^^
+
+The detector also keeps ``p`` of the last 35 ticks (``RsyncDelayMax + 6``),
+eligible or not, for the fit. Entries are zero after reset and ``clear_i``,
+so a fit point older than the first tick after a reset reads 0.
 
 Thresholds
 ----------
@@ -282,19 +441,23 @@ are defined below.
 Learning
 ^^^^^^^^
 
-The first 2,048 ticks after reset or ``clear_i`` are learning ticks, and so
-are the 2,048 ticks after a pause expiry that restarts learning (see
+The first 2,560 ticks after reset or ``clear_i`` are learning ticks, and so
+are the 2,560 ticks after a pause expiry that restarts learning (see
 deadlines). They are never eligible, and the detector only records ``smax``,
 the largest ``s[n]`` over them. The first 384 learning ticks
 (``LearnSettleTicks``) are left out of ``smax`` in every learning period.
 After a reset the decimator and conditioning filters start from zero state
 and ring for a few hundred ticks, and a maximum taken over that ringing can
-hold the threshold above every beat for many seconds at 30 bpm. The interval
-is kept short because a beat 0.4 s after the start may be the only one in
-the learning ticks. While the last learning tick (the 2,048th) is
-processed, the levels are set from ``smax``, the anchor becomes that tick's
-index as a virtual anchor, ``E`` becomes the index plus one and the
-watermark becomes the index.
+hold the threshold above every beat for many seconds at 30 bpm. The 2,176
+settled ticks are longer than the RR interval at 30 bpm (2,000 ticks) plus
+the rise of the smoothed energy, so they always hold a QRS complex and the
+levels are never learned from a P or T wave alone. A learning period without
+a complex would set a threshold low enough for the next T wave to be
+detected. While the last learning tick (the 2,560th) is processed, the
+levels are set from
+``smax``, the anchor becomes that tick's index as a virtual anchor, ``E``
+becomes the index plus one and the watermark becomes the index minus 10
+(the larger ``TimingDelay``).
 
 Noise peaks
 ^^^^^^^^^^^
@@ -305,7 +468,7 @@ of these hold:
 - ``s[n-1] > s[n-2]`` and ``s[n-1] >= s[n]``
 - tick n-1 is past learning and ``n - 1 >= E``, with ``E`` as it stands
   before tick n
-- ``blank_i`` was low at tick n-1
+- tick n-1 was not energy-blanked
 - no detection is open before tick n
 - ``s[n-1] < THR``
 
@@ -315,96 +478,219 @@ Real-time detection
 -------------------
 
 The detector holds an armed bit, clear after reset. Any tick that is not a
-learning tick and has ``s[n] < THR`` sets it for the following ticks, including ticks inside
-the refractory period. A tick that reports a fiducial clears it, whatever
-``s[n]`` is on that tick. A wide complex whose energy already exceeds the
-threshold when the refractory period ends can therefore still open a
-detection.
+learning tick and has ``s[n] < THR`` sets it for the following ticks,
+including ticks inside the refractory period. A tick that reports a fiducial
+clears it, whatever ``s[n]`` is on that tick. A wide complex whose energy
+already exceeds the threshold when the refractory period ends can therefore
+still open a detection.
 
 A detection opens at tick n (the detection tick ``n0``) when no detection is
-open, tick n is eligible, ``blank_i`` is low at the strobe, the detector is
-armed and ``s[n] >= THR``. The open detection takes the span maximum at
-tick n as its fiducial candidate (value, tick F and blank bit) and sets
-``epk = s[n]``.
+open, tick n is eligible and not energy-blanked, the detector is armed and
+``s[n] >= THR``. The open detection takes the span maximum at tick n as its
+candidate (value and timing apex tick ``Ft``) and sets ``epk = s[n]``.
 
 If the span maximum is more than D ticks old at the detection tick
-(``n0 - F > D``, with D of that tick), it is set aside as a fallback, and the candidate becomes
-``p[n0]``, ``n0`` and the blank bit of ``n0``. Such a maximum could only give
-a late beat. It is often the tail of the previous T wave, and the fallback
-lets the complex that follows the crossing take the candidate instead.
+(``n0 - Ft > D``, with D of that tick), it is set aside as a fallback, and
+the candidate becomes ``p[n0]`` and ``n0``. Such a maximum could only give a
+late beat. It is often the tail of the previous T wave, and the fallback lets
+the complex that follows the crossing take the candidate instead.
 
 While a detection is open, each later tick m does the following, in order:
 
 1. ``epk`` becomes the larger of ``epk`` and ``s[m]``.
 2. If ``m <= n0 + 63`` and ``p[m]`` is strictly greater than the candidate
-   value, ``p[m]``, m and the blank bit of m become the candidate.
-3. If ``m - F >= 24`` (``ConfirmTicks``), the beat is decided at tick m.
+   value, ``p[m]`` and m become the candidate.
+3. If ``m - Ft >= 24`` (``ConfirmTicks``), the beat is decided at tick m.
 
 Step 3 is also tried at the detection tick itself. The decision tick is
-therefore ``max(F + 24, n0)`` for the candidate F, so a normal decision falls
-exactly 24 ticks after the fiducial, and the detection is closed by the
-decision.
+therefore ``max(Ft + 24, n0)``, so a normal decision falls exactly 24 ticks
+after the timing apex tick, and the detection is closed by the decision.
 
 A decision at tick T reports the candidate, or the fallback when there is one
-and its value is at least the candidate's. The reported fiducial F carries
-the search-back flag clear, the pacer flag set to its blank bit and the late
-flag set when ``T - F > D``. A beat that is not late gets an R-sync pulse.
-
-Blanking
-^^^^^^^^
-
-A tick whose strobe sees ``blank_i`` high is blanked. A blanked tick cannot
-open a detection or register a noise peak, but its peak signal still enters
-the span, so the residue of a pacing pulse can become the fiducial. A
-fiducial on a blanked tick carries the pacer flag. Such a beat is decided no
-earlier than the first unblanked tick, so it gets R-sync only when the
-blanking ends within D ticks of the fiducial.
+and its value is at least the candidate's. The value compared is the stored
+one, after any zeroing by a blanking window.
 
 Reporting a fiducial
 ^^^^^^^^^^^^^^^^^^^^
 
-A real-time or search-back fiducial F reported at tick T does all of this:
+The detector works internally on timing apex ticks ``Ft``, which are tick
+indices of the timing samples. The reported fiducial tick maps the apex back
+onto the time base of the decimator samples and of the conditioned samples:
 
-- ``fiducial_o`` takes F and its flags and ``fiducial_valid_o`` strobes.
+``F = Ft - TimingDelay[M[T]]``
+
+where ``TimingDelay`` (``rtl/rbl_pkg.sv``, 10 ticks at both mains settings)
+is the group delay of the timing branch and ``M[T]`` the mains setting of the
+reporting tick T. The conditioning chain adds its own phase delay of a few
+ticks, which the beat window absorbs.
+
+A real-time or search-back fiducial with apex tick ``Ft`` reported at tick T
+does all of this:
+
+- ``fiducial_o`` takes F, the fraction and the flags, and
+  ``fiducial_valid_o`` strobes.
 - The watermark becomes F.
 - If the anchor was a fiducial (not virtual), the RR interval
-  ``F - anchor``, saturated to 4,095, enters the RR history.
-- The anchor becomes F (a fiducial anchor), and the search-back stage
+  ``Ft - anchor``, saturated to 4,095, enters the RR history.
+- The anchor becomes ``Ft`` (a fiducial anchor), and the search-back stage
   returns to 0.
-- ``E = max(F + R, T + 1)``.
+- ``E = max(Ft + R, T + 1)``.
 - The block entries, the search-back candidate and the armed bit are
   cleared.
-- The signal level is updated as in the threshold table.
+- The signal level is updated as in the threshold table, and a real-time
+  report updates the polarity scores.
 
 Fiducials are therefore reported in strictly increasing tick order, at most
 one per tick, and two fiducials are always at least R ticks apart.
 
+The flags of a real-time fiducial are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``late``
+     - ``T - Ft > D - 1``, with D of tick T
+   * - ``pacer``
+     - the beat is paced (see blanking windows)
+   * - ``settling``
+     - the beat falls in a settling span (see mains setting change)
+   * - ``search_back``
+     - 0
+   * - ``fraction``
+     - the sub-tick fraction when the beat is not late, else 0
+
+A real-time beat that is not late, not paced and not settling gets an R-sync
+pulse. A search-back fiducial carries ``search_back`` set and every other
+flag and the fraction zero, and gets no pulse.
+
+Sub-tick fraction
+-----------------
+
+The fraction places the apex of the peak signal between ticks. It is a
+least-squares quadratic fit over the 13 ticks ``Ft - 6`` to ``Ft + 6``
+(``FitPoints``), computed when a beat that is not late is decided, from the
+delay line as it stands after the processing of tick T. With ``y[t] =
+p[Ft + t]`` for t from -6 to 6, the slope and curvature sums are
+
+``S1 = sum of t * y[t]`` (34 bits signed)
+
+``S2 = sum of (t * t - 14) * y[t]`` (36 bits signed)
+
+The fitted apex lies ``5.5 * S1 / (-S2)`` ticks after ``Ft``, which is
+``45,056 * S1 / (-S2)`` clock cycles. The fraction ``phi`` (``fraction_t``,
+13 bits signed) is computed from the magnitudes:
+
+1. If ``S2 >= 0`` (no maximum inside the fit), ``phi = 0``.
+2. Else let ``N = 11 * |S1|`` and ``Dn = -S2``. If ``N >= Dn``, the apex is
+   half a tick or more from ``Ft`` and ``q = 4096``.
+3. Else ``q = floor(4096 * N / Dn)``, which lies in 0..4095.
+4. ``phi = min(q, 4095)`` when ``S1 >= 0`` and ``phi = -q`` when ``S1 < 0``.
+
+``phi`` therefore lies in -4096..4095 cycles, so the fit can move the apex at
+most half a tick either way. The quotient is formed by a restoring
+shift-subtract divider, one quotient bit per cycle, which gives exactly the
+truncated value in step 3. Thirteen points keep the error from noise on a
+narrow complex (1 mV, sigma 8 ms, 10 uV rms) near 0.03 tick rms, and on the
+timing branch, whose FIR already widens every complex by 10 ms, the fit's
+own bias stays below 0.02 tick for R waves of sigma 7 ms and wider.
+
 R-sync
 ------
 
-A real-time beat that is not late schedules a pulse at tick ``F + D``, with D
-taken at the decision. While tick ``F + D`` is processed, which may be the
-decision tick itself, a width counter is loaded with the clamped
-``rsync_width_i``. While any other tick is processed, the counter counts down
-by one if it is not zero. ``rsync_o`` is high while the counter is not zero,
-so the pulse covers exactly ``width`` ticks starting at tick ``F + D``, with
-the cycle timing given under tick timing. A new pulse that starts while one
-is running reloads the counter. Search-back beats and late beats get no
-pulse.
+The pin is driven by rise and fall events. An event at tick k with offset o
+(0..8191) happens in cycle ``min(u(k) + o, u(k + 1))``: o cycles after the
+output cycle of tick k, or at the output cycle of tick k + 1 if that comes
+first. With ticks 8,192 cycles apart the first term always applies, so the
+offset is exact. With the fast tick spacing of the unit testbench the event
+falls on tick k + 1.
 
-The pin is timed from the fiducial, so its latency from the R apex at the
-electrodes is D plus the delay of the decimator and conditioning filters. You
-can use ``RSYNC_DELAY`` to make that latency equal for the 40 Hz and 150 Hz
-low-pass settings.
+A real-time beat that gets a pulse, decided at tick T with apex tick ``Ft``
+and fraction ``phi``, schedules a rise event at tick ``Ft + D - 1`` with
+``o = 4096 + phi``, D taken at tick T. Because the beat is not late, that
+tick is T or later. In real time the rise therefore comes exactly
 
-For one complex shape the latency is fixed to within a tick, because the
-fiducial is on the apex of the conditioned complex. Across shapes it is not,
-because the conditioning low-pass is not linear phase and delays a narrow
-complex more than a wide one. On the unit records with the 40 Hz low-pass,
-the fiducial falls 6 ticks after the R wave at the filter input for narrow
-complexes and 3 to 5 ticks after it for wide ones, so R-sync on wide beats
-comes up to 3 ticks earlier. The detector cannot remove this spread, since
-it sees only the filtered samples.
+``c(Ft) + 8192 * (D - 1) + 28 + 4096 + phi``
+
+cycles after the cycle origin ``c(Ft)``, the strobe of the apex tick. The
+pulse rises D ticks minus half a tick plus the fraction after the fitted
+apex, that is, a fixed ``8192 * D - 4068`` cycles after
+``c(Ft) + phi``. The half tick keeps the offset of the whole fraction range
+inside one tick, so the pulse is never due before the decision.
+
+The rise event sets ``rsync_o`` and schedules a fall event at tick
+``Ft + D - 1 + w`` with the same offset, where w is the clamped
+``rsync_width_i`` at the strobe of tick ``Ft + D - 1``. The fall event
+clears ``rsync_o``. The pulse thus covers exactly w ticks. A rise event
+cancels any fall event still pending, so a pulse that starts while another
+one is high stretches it. A fall event that has already happened is not
+undone. In a cycle with both a rise and a fall event, the rise wins.
+
+R-sync latency
+^^^^^^^^^^^^^^
+
+The tick strobe of the detector comes 121 cycles after the decimator's
+``sample_valid_o`` (120 in the conditioning engine, 1 in signal quality),
+and a feature at the modulator input reaches ``sample_valid_o`` 72,448
+cycles later (see the decimator page). The timing branch adds its group
+delay G = (``TimingTaps`` - 1) / 2 = 10 ticks, so the latency from the R apex
+at the modulator input to the rising edge of ``rsync_o`` is
+
+``76,693 + 8192 * (G + D - 1)`` cycles, or 9.362 ms + (G + D - 1) ms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mains setting
+     - Timing delay G
+     - Latency at D = 25 (reset)
+     - Latency at D = 29 (largest)
+   * - 50 Hz
+     - 10 ticks
+     - 43.36 ms
+     - 47.36 ms
+   * - 60 Hz
+     - 10 ticks
+     - 43.36 ms
+     - 47.36 ms
+
+The latency does not depend on the high-pass or low-pass setting or on the
+heart rate. It is exact for a symmetric complex. Three effects move the fitted
+apex from the R apex of other shapes, and they are limitations of this
+design:
+
+- The timing FIR averages about 20 ms of input, so an S, q or notch within
+  20 ms of the R pulls the apex toward or away from itself. With noise-free
+  Gaussian waves, an S of 0.95 times the R 20 ms later moves it 2.4 ticks
+  early, a q of 0.5 times the R 18 ms before moves it 1 tick late, and a
+  notched R by up to 6 ticks.
+- The 13-point fit reads only the top of the complex. On a wide complex
+  (sigma 40 ms) noise moves the largest sample by several ticks, and the
+  half-tick fraction cannot bring it back: 10 uV rms of noise gives about
+  0.5 tick rms and 4.5 ticks peak to peak.
+- The held baseline removes the offset of baseline wander but not its slope,
+  so 0.5 mV of wander at 0.3 Hz moves the apex of a wide complex by up to
+  1.6 ticks either way.
+
+For narrow complexes without a large neighbouring wave the apex error stays
+within about 0.3 tick peak to peak at 10 uV rms of noise. The measurement
+tests in the verification section report the spread on mixed records.
+
+Mains setting change
+--------------------
+
+When ``M[n]`` differs from ``M[n-1]``, tick n is a mains change tick. The
+first tick after reset or ``clear_i`` is not one. Every timing sample is the
+output of exactly one coefficient set, the one of its own tick, so only a fit
+whose points straddle the change mixes the two sets. The detector counts the
+ticks since the latest change in an 8-bit counter that saturates at 255 and
+starts saturated after reset: it is 0 on a change tick and otherwise rises by
+one per tick. A real-time beat decided at tick T with apex tick ``Ft`` is
+settling when that counter K at T satisfies ``T - Ft - 6 <= K <= T - Ft + 5``,
+that is, when the latest change C lies in ``Ft - 5 .. Ft + 6``. The settling
+span of a change therefore covers the beats whose apex tick lies in ``C - 6 ..
+C + 5``. A settling beat carries the settling flag and gets no R-sync.
 
 Search-back and pause
 ---------------------
@@ -426,15 +712,15 @@ The detector holds at most one search-back candidate, the largest one since
 the last report. A search-back candidate registered at tick n (from a noise
 peak at n-1 with value v) replaces the held one when there is none or ``v``
 is strictly greater than its value ``ecand``. It then stores ``ecand = v``
-and takes the span maximum at tick n, after that tick's write, as its
-fiducial and blank bit.
+and takes the tick of the span maximum at tick n, after that tick's write, as
+its apex tick.
 
 Deadlines
 ^^^^^^^^^
 
-After learning, the detector always has an anchor A (48 bits), either a
-reported fiducial or a virtual anchor, and a search-back stage, 0 or 1. The
-elapsed time at tick n is ``n - A``. The deadlines are:
+After learning, the detector always has an anchor A (a timing apex tick),
+either a reported fiducial or a virtual anchor, and a search-back stage, 0 or
+1. The elapsed time at tick n is ``n - A``. The deadlines are:
 
 .. list-table::
    :header-rows: 1
@@ -450,22 +736,21 @@ When the elapsed time reaches the deadline of the current stage (at or past
 it), no detection is open after the real-time steps of the tick and no
 fiducial was decided in the tick, the detector acts once:
 
-1. If a candidate is held and its window has left the history (``T - F >
-   3967``, that is, ``F - 128`` is older than the 4,096 ticks held by the
-   history RAM at tick T), the candidate is dropped. The drop counter
-   increments, ``search_back_drop_o`` pulses, and the tick goes on as if no
-   candidate were held.
+1. If a candidate is held and its window has left the history (``T - Ft >
+   3967``), the candidate is dropped. The drop counter increments,
+   ``search_back_drop_o`` pulses, and the tick goes on as if no candidate
+   were held.
 2. Else, if a candidate is held, it is reported as a search-back fiducial at
-   this tick T with the search-back flag set, the late flag clear and the
-   pacer flag set to its blank bit. ``search_back_count_o`` increments.
+   this tick T. ``search_back_count_o`` increments.
 3. Else, in stage 0 with ``rr166 < P``, the stage becomes 1.
-4. Else the pause has expired. The watermark becomes ``A + P``, A becomes
-   ``A + P`` as a virtual anchor, the stage becomes 0, ``E = max(E, T + 1)``,
-   the block entries are emptied and the signal level decays as in the
-   threshold table. The candidate is not held in this case. If ``L`` is
-   zero before the tick, learning restarts from its first tick (``smax``
-   zero), so that the levels are learned from the record rather than left at
-   the floor. This happens when every lead was out of use or flat through
+4. Else the pause has expired. The watermark becomes
+   ``A + P - TimingDelay[M[T]]``, A becomes ``A + P`` as a virtual anchor,
+   the stage becomes 0, ``E = max(E, T + 1)``, the block entries are emptied,
+   the extremes return to zero and the signal level decays as in the
+   threshold table. The candidate is not held in this case. If ``L`` is zero
+   before the tick, learning restarts from its first tick (``smax`` zero), so
+   that the levels are learned from the record rather than left at the
+   floor. This happens when every lead was out of use or flat through
    learning.
 
 A deadline that falls while a detection is open waits until the detection is
@@ -481,65 +766,82 @@ the counter and the pulse are defined.
 Watermark
 ---------
 
-``watermark_o`` is zero after reset. It changes only at the end of learning
-(to the last learning tick), at a reported fiducial (to F) and at a pause
-expiry (to ``A + P``). No fiducial at or before the watermark is ever
-reported, and the watermark never decreases. After a pause expiry the beat
-tracker can close the post-RR of the beat at A, because the watermark has
-passed ``A + P``.
+``watermark_o`` is zero after reset. It changes only at the end of learning,
+at a reported fiducial (to F) and at a pause expiry, to the values given
+above. No fiducial at or before the watermark is ever reported, and the
+watermark never decreases. After a pause expiry the beat tracker can close
+the post-RR of the beat at A, because the watermark has passed its reported
+tick plus P.
 
 Reset and clear
 ---------------
 
 ``rst_ni`` and ``clear_i`` return every register to the state given above:
-learning restarts, the levels, smoother, use counters, low-pass filters and
-baselines are zero, the RR history holds 1,000, the counters, watermark, ``fiducial_o`` and
-``rsync_o`` are zero and no detection, candidate or R-sync pulse is pending.
-A tick strobe in the same cycle as ``clear_i`` is ignored, and a tick being
-processed when ``clear_i`` rises is abandoned.
+learning restarts, the levels, smoother, use counters, low-pass filters,
+baselines, extremes, polarity scores and delay line are zero, the RR history
+holds 1,000, no window is held, ``since`` and the mains change counter are
+saturated, the counters, watermark, ``fiducial_o`` and ``rsync_o`` are zero
+and no detection, candidate, fit, R-sync event or latched timing sample is
+pending. A tick strobe or timing strobe in the same cycle as ``clear_i`` is
+ignored, and a tick being processed when ``clear_i`` rises is abandoned.
 
 Order of work in one tick
 -------------------------
 
-For reference, tick n is processed in this order, each step seeing the
-results of the steps before it:
+Tick n is processed in this order, each step seeing the results of the steps
+before it:
 
-1. ``e[n]``, ``s[n]`` and ``p[n]``, then the low-pass and baseline updates.
-2. Block shift and write of ``p[n]``.
-3. Learning (on learning ticks nothing below runs).
-4. Noise peak and search-back candidate at n-1.
-5. Open detection update, or a new detection at n.
-6. Real-time decision and its report.
-7. Search-back deadline.
-8. Armed bit (cleared on a report, else set when past learning and
-   ``s[n] < THR``), levels, R-sync counter.
+1. Zeroing of stored peak values by the window in force, and the ``since``
+   and mains change counters.
+2. ``e[n]``, ``s[n]``, ``d_k[n]`` and ``p[n]``, then the low-pass, baseline
+   and extreme updates.
+3. Block shift and write of ``p[n]``, and ``p[n]`` into the delay line.
+4. Learning (on learning ticks nothing below runs, except the end of
+   learning).
+5. Noise peak and search-back candidate at n-1.
+6. Open detection update, or a new detection at n.
+7. Real-time decision, its fit and its report.
+8. Search-back deadline.
+9. Armed bit (cleared on a report, else set when past learning and
+   ``s[n] < THR``), levels, polarity scores, R-sync events of tick n.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/qrs_detector``) drives ticks 8 cycles apart
-from synthetic three-lead records made by ``scripts/make_ecg.py``. The
-generator sums Gaussian P, Q, R, S and T waves with random shapes and lead
-projections, adds noise, muscle bursts, baseline wander and mains
-interference, passes the record through a causal second-order 0.5 Hz (or
-0.05 Hz) high-pass, a 50 or 60 Hz notch and a second-order 40 Hz (or 150 Hz)
-low-pass at 1 kHz, and scales 1 mV to 2^20 LSB. It can also add the ringing
-of the filters after a reset (a 25 Hz oscillation decaying with a 60 ms time
-constant, railed at first). Its R annotations are the ground truth.
+The unit testbench (``dv/unit/qrs_detector``) drives synthetic three-lead
+records made by ``scripts/make_ecg.py``. The generator sums Gaussian P, Q, R,
+S and T waves with random shapes and lead projections, adds noise, muscle
+bursts, baseline wander and mains interference, and scales 1 mV to 2^20 LSB.
+It gives the detector two signals from the same input. The conditioned
+samples pass a causal second-order 0.5 Hz (or 0.05 Hz) high-pass, a 50 or
+60 Hz notch and a second-order 40 Hz (or 150 Hz) low-pass at 1 kHz. The
+timing samples pass the timing FIR of the decimator page, with the
+coefficients that ``scripts/design_fir.py`` designs, switched per tick with
+the mains setting. The generator also gives the blanking windows that the
+pacer detector would send and the tick before which each one arrives. Its R
+annotations, and the apex of the noise-free input summed over the leads in
+each lead's R polarity, are the ground truth.
+
+Each tick starts with the window that arrives before it, then the timing
+sample 3 cycles before the strobe. Ticks are 32 cycles apart unless a test
+says otherwise. In the latency tests the ticks around every expected R-sync
+rise are 8,192 cycles apart, as in the block, so the rising edge of
+``rsync_o`` lands on its real cycle. The latency of a beat is the cycle of
+that edge, on a grid of 8,192 cycles per tick, minus the input apex, plus
+the 72,569 cycles from the modulator input to the detector's strobe.
 
 The testbench matches each annotation to the nearest fiducial within 100
 ticks and prints every miss and every false detection. Beats in the first
-2,500 ticks, and in the 2,500 ticks after a clear or reset, are not scored
-because the detector is learning (``qrs_cold_30bpm`` scores from tick
-2,048). A fiducial is on the apex when it is
-within one tick of the largest summed absolute value of the noise-free
-conditioned record within 60 ticks of the annotation. Every test also checks
-the cycle of each output change, strictly increasing fiducials, the
-watermark promise, one R-sync pulse exactly D ticks after every timely
-real-time fiducial with the programmed width, and a drop counter of zero.
-``qrs_model.py`` is a tick-level model written from this page. It runs on
-the same record after the simulation, and every fiducial, watermark change,
-R-sync pulse and counter must match it exactly.
+2,600 ticks, and in the 2,600 ticks after a clear or reset, are not scored
+because the detector is learning. A fiducial is on the apex when it is
+within one tick of the input apex. Every test also checks the cycle of each
+output change, strictly increasing fiducials, the watermark promise, the
+flags of search-back fiducials, a rising edge of ``rsync_o`` in the cycle
+that the R-sync rules give for every pulsed beat, and a drop counter of
+zero. ``qrs_model.py`` is a tick-level model written from this page. It runs
+on the same record after the simulation, with the cycle of every strobe, and
+every fiducial with its flags and fraction, every watermark change, every
+edge of ``rsync_o`` and the counters must match it exactly.
 
 You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
 
@@ -555,8 +857,24 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
        muscle bursts, both filter settings
      - sensitivity and positive predictivity at least 99.5%
    * - ``qrs_apex_narrow_*``, ``qrs_apex_wide_*``
-     - fixed 30, 60, 120 and 240 bpm, D from 24 to 32
-     - every beat real-time, on the apex, R-sync D ticks after it
+     - fixed 30, 60, 120 and 240 bpm, D from 24 to 32 before the clamp
+     - every beat real-time and on the apex
+   * - ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm``
+     - narrow, wide, broad ventricular and biphasic (S 0.9 to 0.97 of the R,
+       20 ms later) complexes in turn, one lead sign pattern, 0.02 mV noise,
+       0.6 mV wander, 0.2 mV mains at 50 or 60 Hz, one record with the
+       0.05 Hz high-pass and 150 Hz low-pass
+     - latency below 50 ms for every pulsed beat, spread at most 8,192 cycles
+   * - ``qrs_apex_narrow_low_noise``
+     - narrow complexes only, 0.01 mV noise, wander and mains
+     - latency and spread as above, every beat on the apex
+   * - ``qrs_apex_min_delay``
+     - D of 0, clamped to 25
+     - every pulsed beat rises on time, none late
+   * - ``qrs_mains_change``
+     - mains setting switched 2 ticks before one beat's timing apex, and back
+       17 ticks before another's
+     - exactly one settling beat, the others pulsed
    * - ``qrs_pause_inside``
      - beat 5 ticks inside a 1,200-tick pause length
      - detected in real time, no pause expiry
@@ -572,11 +890,11 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
    * - ``qrs_slow_search_back``
      - 30 bpm, eight weak beats, pause length 3,000
      - all found by search-back, drop counter zero
-   * - ``qrs_cold_30bpm``
-     - start from reset with the filter ringing, 30 bpm from 0.2 s, RR equal
-       to the pause length, normal and wide beats alternating
-     - every beat after learning real-time and on the apex, scored from
-       tick 2,048, no pause expiry
+   * - ``qrs_cold_30bpm``, ``qrs_clean_30bpm``
+     - start from reset at 30 bpm from 0.2 s, normal and wide beats
+       alternating, with the filter ringing or clean and small
+     - every beat after learning real-time and on the apex, no T wave
+       detected, no pause expiry
    * - ``qrs_rr240``
      - RR 240 ms
      - every beat detected in real time
@@ -591,20 +909,38 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - front end of one lead railed for 2 s before the 0.05 Hz high-pass, so
        the returning lead rings
      - sensitivity and positive predictivity
-   * - ``qrs_blank``
-     - blanking over the R wave of seven beats
-     - those beats carry the pacer flag, no other beat does
-   * - ``qrs_pacer_spikes``, ``qrs_stats_paced``
-     - 5 mV, 2 ms pacing pulses 40 ms before wide beats, blanked for 22 ticks
-     - every paced beat found with the pacer flag and R-sync, no other beat
-       flagged
-   * - ``qrs_clear``, ``qrs_reset``
-     - ``clear_i`` or ``rst_ni`` in mid-record, tick strobe in the first
-       cycle after
-     - model match across the restart, scoring after relearning
    * - ``qrs_learn_flat``
      - every lead out of use through learning
-     - learning restarts, all later beats detected
+     - all later beats detected
+   * - ``qrs_learn_restart``
+     - every lead out of use for 6 s, longer than the pause length
+     - a pause expiry with zero levels restarts learning, two learning
+       periods end, all beats after the second detected
+   * - ``qrs_blank``
+     - windows over the R wave of seven beats, arriving before them
+     - those beats paced, no other beat
+   * - ``qrs_blank_late``
+     - windows over the R wave of four beats, arriving 6 ticks after their
+       first tick
+     - those beats paced, the stored peaks zeroed as in the model
+   * - ``qrs_pacer_spikes``, ``qrs_stats_paced``
+     - 5 mV, 2 ms pacing pulses 40 ms before wide beats, windows open
+       before the pulse
+     - every beat found, paced beats pulsed and without the pacer flag,
+       because the window ends before their fit points
+   * - ``qrs_blank_refractory``
+     - pulses 120 ms after five native R waves
+     - no false detection, no beat paced
+   * - ``qrs_blank_on_r``
+     - pulses 10 ms after four native R waves
+     - those beats paced and without R-sync
+   * - ``qrs_polarity_mode``
+     - polarity forced on every lead
+     - sensitivity, positive predictivity and the model
+   * - ``qrs_clear``, ``qrs_reset``
+     - ``clear_i`` or ``rst_ni`` in mid-record, timing sample and strobe in
+       the cycles after
+     - model match across the restart, scoring after relearning
    * - ``qrs_settings_low``, ``qrs_settings_high``
      - register values below and above their clamps
      - clamped values used, as the model predicts
@@ -612,33 +948,38 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - every register input changed in mid-record
      - new values take effect from the next strobe
    * - ``qrs_spacing``
-     - ticks 8 to 48 cycles apart at random
-     - same results as the model, outputs 6 cycles after each strobe
+     - ticks 32 to 72 cycles apart at random
+     - same results as the model, outputs 28 cycles after each strobe
 
-Results of the last run, on 37 tests and 2,988 scored beats:
+Results of the last run, on 51 tests:
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Result
-   * - statistical records (20 minutes, 1,626 beats)
+   * - statistical records (``qrs_stats_*``, ``qrs_smoke``, 1,093 beats)
      - 0 missed, 0 false, sensitivity and positive predictivity 100%
    * - all tests
-     - 0 missed, 0 false, 37 of 37 pass, every run equal to the model
-   * - fiducial distance from the apex, directed tests
-     - at most 1 tick (wide beats at 30 bpm), else 0
-   * - R-sync after the fiducial
-     - exactly D ticks in every test
-   * - R-sync after the annotated R wave, D = 24, 40 Hz low-pass
-     - 27 to 31 ticks
+     - 0 missed, 0 false, every run equal to the model, 46 of 51 pass
+   * - R-sync latency, narrow complexes (``qrs_apex_narrow_low_noise``, D = 25)
+     - 43.24 to 43.45 ms, spread 0.22 ms
+   * - R-sync latency at the smallest D (``qrs_apex_min_delay``)
+     - 43.50 to 43.76 ms, spread 0.26 ms, no beat late
+   * - R-sync latency, mixed complexes
+     - 41.67 to 43.89 ms at 30 bpm (D = 25), 44.21 to 45.51 ms at 60 bpm
+       (D = 27), 45.19 to 48.06 ms at 120 bpm (D = 29), 42.09 to 43.62 ms at
+       240 bpm (D = 25); spreads 2.22, 1.30, 2.87 and 1.53 ms
+   * - fitted apex minus input apex, by shape, over the four mixed records
+     - narrow -0.28 to +0.11 tick, wide -0.70 to +0.15, broad ventricular
+       -0.50 to +0.70, biphasic -2.18 to -0.78
    * - late beats (no R-sync), statistical records
-     - 2, both wide premature beats with the 150 Hz low-pass
-   * - search-back drops
-     - 0
+     - 1, a wide premature beat with the 150 Hz low-pass
 
-A record with twice the noise of the noisiest test (0.1 mV white noise
-and 0.4 mV muscle bursts, 100 s, 147 beats) was also run outside the list.
-It gave a sensitivity of 99.3% and a positive predictivity of 89.6%, with
-the false detections inside the muscle bursts, so the 99.5% figures above
-hold only up to the noise levels of the listed records.
+The four ``qrs_apex_mix_*`` tests fail on the spread alone, because the
+timing FIR pulls the apex of the biphasic complexes toward their S wave (see
+R-sync latency). Without the biphasic complexes the spread stays within
+about 1.2 ticks. ``qrs_stats_paced`` fails on three paced wide beats that are
+decided late and three found by search-back: the energy window of a pulse
+40 ms before a wide complex removes the start of the complex's upslope, so its
+energy crosses the threshold too late for R-sync.

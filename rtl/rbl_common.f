@@ -1,4 +1,9 @@
 rtl/rbl_pkg.sv
+rtl/rbl_regs_pkg.sv
+rtl/rbl_regs_access.sv
+rtl/rbl_regs_irq.sv
+rtl/rbl_regs_config.sv
+rtl/rbl_regs_ring.sv
 rtl/rbl_sync.sv
 rtl/rbl_reset_sync.sv
 rtl/rbl_ram_sp.sv
@@ -6,3 +11,9 @@ rtl/rbl_fifo.sv
 rtl/rbl_snippet_reader.sv
 rtl/rbl_rhythm.sv
 rtl/rbl_pacer_detector.sv
+rtl/rbl_qrs_timing.sv
+rtl/rbl_qrs_fit.sv
+rtl/rbl_qrs_span.sv
+rtl/rbl_qrs_search.sv
+rtl/rbl_qrs_rsync.sv
+rtl/rbl_qrs_output.sv

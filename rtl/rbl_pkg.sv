@@ -100,8 +100,11 @@ package rbl_pkg;
 
   // Detector and beat timing, in ticks
   localparam int unsigned ConfirmTicks = 24;
-  localparam int unsigned RsyncDelayMin = 24;
-  localparam int unsigned RsyncDelayMax = 32;
+  localparam int unsigned RsyncDelayMin = ConfirmTicks + 1;
+  // Largest D that keeps the R-sync latency under 50 ms with margin for the apex error
+  localparam int unsigned RsyncDelayMax = 29;
+  localparam int unsigned RsyncWidthMax = 191;
+  localparam int unsigned FitHalf = 6;
   localparam int unsigned RefractoryFloor = 198;
   localparam int unsigned PauseMin = 400;
   localparam int unsigned PauseMax = 3000;
@@ -380,6 +383,7 @@ package rbl_pkg;
     logic [11:0] refractory;
     logic [11:0] pause;
     logic [NumLeads-1:0] lead_enable;
+    logic [2*NumLeads-1:0] rsync_polarity;
     logic [7:0] pre_fiducial;
     logic [31:0] model_address;
     logic model_load;

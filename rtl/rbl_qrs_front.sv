@@ -1,4 +1,4 @@
-// QRS detector energy and peak signal
+// QRS detector energy and timing peak signal
 
 module rbl_qrs_front
   import rbl_pkg::*;
@@ -11,8 +11,16 @@ module rbl_qrs_front
     input  logic                      clear_i,
     input  logic                      tick_valid_i,
     input  sample_t [   NumLeads-1:0] sample_i,
+    input  sample_t [   NumLeads-1:0] timing_i,
     input  logic    [   NumLeads-1:0] in_use_i,
+    input  logic    [ 2*NumLeads-1:0] polarity_mode_i,
     input  logic                      track_i,
+    input  logic                      settled_i,
+    input  logic                      energy_blank_i,
+    input  logic                      timing_blank_i,
+    input  logic                      learn_end_i,
+    input  logic                      vote_i,
+    input  logic                      forget_i,
     output logic                      done_o,
     output logic    [SmoothWidth-1:0] smooth_o,
     output logic    [  PeakWidth-1:0] peak_o
@@ -29,11 +37,15 @@ module rbl_qrs_front
   localparam int unsigned BaselineShift = 6;
   localparam int unsigned BaselineWidth = SampleWidth + BaselineShift;
   localparam int unsigned DeviationWidth = SampleWidth + 1;
+  localparam int unsigned PolarityWidth = 30;
+  localparam int unsigned PolarityShift = 3;
 
   typedef logic signed [FilterWidth-1:0] filter_t;
   typedef logic signed [FilterWidth:0] slope_difference_t;
   typedef logic signed [BaselineWidth-1:0] baseline_t;
   typedef logic signed [DeviationWidth-1:0] deviation_t;
+  typedef logic [DeviationWidth-1:0] extreme_t;
+  typedef logic signed [PolarityWidth-1:0] polarity_t;
 
   typedef enum logic [2:0] {
     PhaseIdle,
@@ -43,24 +55,45 @@ module rbl_qrs_front
     PhaseSmooth
   } phase_e;
 
-  phase_e phase_q;
+  typedef enum logic [1:0] {
+    PolarityLearned = 2'd0,
+    PolarityPositive = 2'd1,
+    PolarityNegative = 2'd2,
+    PolarityLearnedToo = 2'd3
+  } polarity_e;
+
+  typedef struct packed {
+    phase_e phase;
+    sample_t [NumLeads-1:0] sample;
+    sample_t [NumLeads-1:0] timing;
+    logic [NumLeads-1:0] in_use;
+    logic [2*NumLeads-1:0] polarity_mode;
+    logic track;
+    logic settled;
+    logic energy_blank;
+    logic timing_blank;
+    filter_t [NumLeads-1:0] filter;
+    filter_t [NumLeads-1:0] older;
+    logic [NumLeads-1:0][JoinWidth-1:0] use_count;
+    baseline_t [NumLeads-1:0] baseline;
+    extreme_t [NumLeads-1:0] high;
+    extreme_t [NumLeads-1:0] low;
+    polarity_t [NumLeads-1:0] score;
+    logic [EnergyWidth-1:0] energy;
+    logic [PeakWidth-1:0] peak_sum;
+    logic [SmoothWidth-1:0] smooth;
+    logic [PeakWidth-1:0] peak;
+    logic done;
+  } state_t;
+
+  localparam state_t StateReset = '{phase: PhaseIdle, default: '0};
+
+  state_t state_q;
+  state_t state_d;
   logic [1:0] lead;
 
-  sample_t [NumLeads-1:0] sample_q;
-  logic [NumLeads-1:0] in_use_q;
-  logic track_q;
-  filter_t [NumLeads-1:0] filter_q;
-  filter_t [NumLeads-1:0] older_q;
-  logic [NumLeads-1:0][JoinWidth-1:0] use_count_q;
-  baseline_t [NumLeads-1:0] baseline_q;
-
-  logic [EnergyWidth-1:0] energy_q;
-  logic [PeakWidth-1:0] peak_sum_q;
-  logic [SmoothWidth-1:0] smooth_q;
-  logic [PeakWidth-1:0] peak_q;
-  logic done_q;
-
   sample_t sample;
+  sample_t timing;
   logic use_now;
   logic [JoinWidth-1:0] use_count_next;
   logic use_joined;
@@ -73,34 +106,37 @@ module rbl_qrs_front
   baseline_t baseline;
   logic [SampleWidth-1:0] baseline_value;
   deviation_t deviation;
-  logic [DeviationWidth-1:0] deviation_magnitude;
+  deviation_t oriented;
+  polarity_e mode;
+  logic negative;
   baseline_t baseline_next;
 
   always_comb begin
-    unique case (phase_q)
+    unique case (state_q.phase)
       PhaseLead1: lead = 2'd1;
       PhaseLead2: lead = 2'd2;
       default: lead = 2'd0;
     endcase
   end
 
-  assign sample  = sample_q[lead];
-  assign use_now = in_use_q[lead];
+  assign sample  = state_q.sample[lead];
+  assign timing  = state_q.timing[lead];
+  assign use_now = state_q.in_use[lead];
 
   // Count ticks in use, so a lead joins only once its conditioning has settled
   always_comb begin
     if (!use_now) begin
       use_count_next = '0;
-    end else if (use_count_q[lead] != '1) begin
-      use_count_next = use_count_q[lead] + 1'b1;
+    end else if (state_q.use_count[lead] != '1) begin
+      use_count_next = state_q.use_count[lead] + 1'b1;
     end else begin
-      use_count_next = use_count_q[lead];
+      use_count_next = state_q.use_count[lead];
     end
   end
 
   assign use_joined = (use_count_next == '1);
-  assign filter = filter_q[lead];
-  assign baseline = baseline_q[lead];
+  assign filter = state_q.filter[lead];
+  assign baseline = state_q.baseline[lead];
 
   // Low-pass the lead, restarting from the sample when it joins
   always_comb begin
@@ -113,98 +149,126 @@ module rbl_qrs_front
 
   // Slope energy over two ticks
   assign slope_difference = (FilterWidth + 1)'(filter_next) - (FilterWidth + 1)'($signed(
-      older_q[lead]
+      state_q.older[lead]
   ));
   assign slope_magnitude = slope_difference[FilterWidth] ? -slope_difference : slope_difference;
   assign slope = SlopeWidth'(slope_magnitude >> SlopeShift);
   assign square = slope * slope;
 
-  // Distance from the slow baseline
+  // Timing deviation from the held baseline, in the lead's polarity
   assign baseline_value = SampleWidth'(baseline >>> BaselineShift);
-  assign deviation = DeviationWidth'(sample) - DeviationWidth'($signed(baseline_value));
-  assign deviation_magnitude = deviation[DeviationWidth-1] ? -deviation : deviation;
+  assign deviation = DeviationWidth'(timing) - DeviationWidth'($signed(baseline_value));
+  assign mode = polarity_e'(state_q.polarity_mode[2*lead+:2]);
+
+  always_comb begin
+    unique case (mode)
+      PolarityPositive: negative = 1'b0;
+      PolarityNegative: negative = 1'b1;
+      default: negative = state_q.score[lead][PolarityWidth-1];
+    endcase
+  end
+
+  assign oriented = negative ? -deviation : deviation;
 
   // Hold the baseline while a QRS may be in progress
   always_comb begin
     if (!use_joined) begin
-      baseline_next = BaselineWidth'(sample) <<< BaselineShift;
-    end else if (track_q) begin
-      baseline_next = baseline + BaselineWidth'(sample) - (baseline >>> BaselineShift);
+      baseline_next = BaselineWidth'(timing) <<< BaselineShift;
+    end else if (state_q.track) begin
+      baseline_next = baseline + BaselineWidth'(timing) - (baseline >>> BaselineShift);
     end else begin
       baseline_next = baseline;
     end
   end
 
   // Sequence the three leads and the smoother
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= PhaseIdle;
-      sample_q <= '0;
-      in_use_q <= '0;
-      track_q <= 1'b0;
-      filter_q <= '0;
-      older_q <= '0;
-      use_count_q <= '0;
-      baseline_q <= '0;
-      energy_q <= '0;
-      peak_sum_q <= '0;
-      smooth_q <= '0;
-      peak_q <= '0;
-      done_q <= 1'b0;
-    end else if (clear_i) begin
-      phase_q <= PhaseIdle;
-      sample_q <= '0;
-      in_use_q <= '0;
-      track_q <= 1'b0;
-      filter_q <= '0;
-      older_q <= '0;
-      use_count_q <= '0;
-      baseline_q <= '0;
-      energy_q <= '0;
-      peak_sum_q <= '0;
-      smooth_q <= '0;
-      peak_q <= '0;
-      done_q <= 1'b0;
-    end else begin
-      done_q <= 1'b0;
-      unique case (phase_q)
-        PhaseIdle: begin
-          if (tick_valid_i) begin
-            sample_q <= sample_i;
-            in_use_q <= in_use_i;
-            track_q <= track_i;
-            energy_q <= '0;
-            peak_sum_q <= '0;
-            phase_q <= PhaseLead0;
+  always_comb begin
+    state_d = state_q;
+    state_d.done = 1'b0;
+    unique case (state_q.phase)
+      PhaseIdle: begin
+        if (tick_valid_i) begin
+          state_d.sample = sample_i;
+          state_d.timing = timing_i;
+          state_d.in_use = in_use_i;
+          state_d.polarity_mode = polarity_mode_i;
+          state_d.track = track_i;
+          state_d.settled = settled_i;
+          state_d.energy_blank = energy_blank_i;
+          state_d.timing_blank = timing_blank_i;
+          state_d.energy = '0;
+          state_d.peak_sum = '0;
+          state_d.phase = PhaseLead0;
+        end
+      end
+      PhaseLead0, PhaseLead1, PhaseLead2: begin
+        if (use_joined && !state_q.energy_blank) begin
+          state_d.energy = state_q.energy + EnergyWidth'(square);
+        end
+        if (use_joined && !oriented[DeviationWidth-1]) begin
+          state_d.peak_sum = state_q.peak_sum + PeakWidth'(oriented);
+        end
+
+        // Take the extremes while the baseline is held and over settled learning
+        if (use_joined && (!state_q.track || state_q.settled)) begin
+          if (!deviation[DeviationWidth-1] && extreme_t'(deviation) > state_q.high[lead]) begin
+            state_d.high[lead] = extreme_t'(deviation);
+          end
+          if (deviation[DeviationWidth-1] && extreme_t'(-deviation) > state_q.low[lead]) begin
+            state_d.low[lead] = extreme_t'(-deviation);
           end
         end
-        PhaseLead0, PhaseLead1, PhaseLead2: begin
-          if (use_joined) begin
-            energy_q <= energy_q + EnergyWidth'(square);
-          end
-          if (use_joined) begin
-            peak_sum_q <= peak_sum_q + PeakWidth'(deviation_magnitude);
-          end
-          filter_q[lead] <= filter_next;
-          older_q[lead] <= filter;
-          baseline_q[lead] <= baseline_next;
-          use_count_q[lead] <= use_count_next;
-          phase_q <= phase_e'(phase_q + 3'd1);
+        if (!use_joined) begin
+          state_d.score[lead] = '0;
         end
-        PhaseSmooth: begin
-          smooth_q <= smooth_q - (smooth_q >> SmoothShift) + SmoothWidth'(energy_q);
-          peak_q   <= peak_sum_q;
-          done_q   <= 1'b1;
-          phase_q  <= PhaseIdle;
-        end
-        default: phase_q <= PhaseIdle;
-      endcase
+        state_d.filter[lead] = filter_next;
+        state_d.older[lead] = filter;
+        state_d.baseline[lead] = baseline_next;
+        state_d.use_count[lead] = use_count_next;
+        state_d.phase = phase_e'(state_q.phase + 3'd1);
+      end
+      PhaseSmooth: begin
+        state_d.smooth = state_q.smooth - (state_q.smooth >> SmoothShift)
+                       + SmoothWidth'(state_q.energy);
+        state_d.peak = state_q.timing_blank ? '0 : state_q.peak_sum;
+        state_d.done = 1'b1;
+        state_d.phase = PhaseIdle;
+      end
+      default: state_d.phase = PhaseIdle;
+    endcase
+
+    // Learn the polarity at the end of learning and at each real-time report
+    for (int unsigned index = 0; index < NumLeads; index++) begin
+      polarity_t difference;
+      difference = polarity_t'(state_q.high[index]) - polarity_t'(state_q.low[index]);
+      if (learn_end_i) begin
+        state_d.score[index] = difference;
+      end else if (vote_i && state_q.use_count[index] == '1) begin
+        state_d.score[index] = state_q.score[index] - (state_q.score[index] >>> PolarityShift)
+                             + difference;
+      end
+      if (learn_end_i || vote_i || forget_i) begin
+        state_d.high[index] = '0;
+        state_d.low[index]  = '0;
+      end
+    end
+
+    if (clear_i) begin
+      state_d = StateReset;
     end
   end
 
-  assign done_o   = done_q;
-  assign smooth_o = smooth_q;
-  assign peak_o   = peak_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateReset;
+    end else if (tick_valid_i || state_q.phase != PhaseIdle || state_q.done || learn_end_i || vote_i || forget_i || clear_i) begin
+      state_q <= state_d;
+    end
+  end
+
+  assign done_o   = state_q.done;
+  assign smooth_o = state_q.smooth;
+  assign peak_o   = state_q.peak;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -215,10 +279,15 @@ module rbl_qrs_front
   assign assert_off   = !rst_ni || clear_i;
 
   a_no_overlap :
-  assert property (@(posedge clk_i) disable iff (assert_off) tick_valid_i |-> phase_q == PhaseIdle);
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    tick_valid_i |-> state_q.phase == PhaseIdle);
 
   a_done_single :
-  assert property (@(posedge clk_i) disable iff (assert_reset) done_q |=> !done_q);
+  assert property (@(posedge clk_i) disable iff (assert_reset) state_q.done |=> !state_q.done);
+
+  a_events_idle :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    learn_end_i || vote_i || forget_i |-> state_q.phase == PhaseIdle && !tick_valid_i);
 `endif
 
 endmodule

@@ -235,11 +235,16 @@ module rbl_top
       .clk_i                   (clk_i),
       .rst_ni                  (rst_n),
       .clear_i                 (reg2hw.clear),
+      .timing_valid_i          (timing_valid),
+      .timing_i                (timing_sample),
+      .timing_mains_60_i       (timing_mains_60),
       .tick_valid_i            (tick_valid),
       .tick_i                  (tick),
       .usable_i                (usable),
-      .blank_i                 (1'b0),
+      .blank_valid_i           (blank_valid),
+      .blank_i                 (blank),
       .lead_enable_i           (reg2hw.lead_enable),
+      .polarity_mode_i         (reg2hw.rsync_polarity),
       .rsync_delay_i           (reg2hw.rsync_delay),
       .rsync_width_i           (reg2hw.rsync_width),
       .refractory_i            (reg2hw.refractory),
@@ -480,10 +485,6 @@ module rbl_top
     axi_req_o.ar_valid = read_req.ar_valid;
     axi_req_o.r_ready = read_req.r_ready;
   end
-
-  // Timing branch and blanking windows, not yet read by the detector
-  logic unused_timing;
-  assign unused_timing  = ^{timing_valid, timing_sample, timing_mains_60, blank_valid, blank};
 
   // Status and interrupt sources
   assign hw2reg.drained = loader_drained & writer_drained;

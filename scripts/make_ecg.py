@@ -8,11 +8,18 @@ import sys
 import numpy as np
 from scipy import signal
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import design_fir  # noqa: E402
+
 RATE = 1000
 LEADS = 3
 SAMPLE_MAX = (1 << 23) - 1
 LSB_PER_MV = 1 << 20
 APEX_SPAN = 60
+CYCLES_PER_TICK = 8192
+TIMING_SHIFT = 20
+TIMING_DELAY = 10
+FINE_STEP = 1.0 / (RATE * 256)
 
 
 def parse_spec(text):
@@ -31,26 +38,39 @@ def number_list(text):
 class Morphology:
     """Waves of one beat shape as (centre s, width s, amplitude mV, lead gains)."""
 
-    def __init__(self, rng, wide, narrow_only=False, broad=False):
+    def __init__(self, rng, kind, axis=None):
         self.waves = []
-        axis = rng.uniform(0.5, 1.0, LEADS) * rng.choice([-1.0, 1.0], LEADS, p=[0.25, 0.75])
-        axis[0] = abs(axis[0])
-        if broad:
+        if axis is None:
+            axis = rng.uniform(0.5, 1.0, LEADS) * rng.choice([-1.0, 1.0], LEADS, p=[0.25, 0.75])
+            axis[0] = abs(axis[0])
+        self.axis = np.array(axis, dtype=float)
+        if kind == "broad":
             # Very wide ventricular complex with a large opposite T wave
             self.add(0.0, rng.uniform(0.022, 0.035), rng.uniform(2.0, 2.6), axis)
             self.add(rng.uniform(0.2, 0.26), rng.uniform(0.05, 0.07),
                      -rng.uniform(0.6, 1.0), axis)
-        elif wide:
+        elif kind == "wide":
             r_width = rng.uniform(0.014, 0.022)
             self.add(0.0, r_width, rng.uniform(1.2, 2.0), axis)
             self.add(rng.uniform(0.045, 0.06), rng.uniform(0.015, 0.025),
                      -rng.uniform(0.2, 0.5), axis * rng.uniform(0.5, 1.0, LEADS))
             self.add(rng.uniform(0.22, 0.3), rng.uniform(0.05, 0.07),
                      -rng.uniform(0.3, 0.5), axis)
+        elif kind == "biphasic":
+            # R and a deep S of nearly equal size 20 ms apart
+            r_width = rng.uniform(0.007, 0.009)
+            amplitude = rng.uniform(0.9, 1.2)
+            self.add(0.0, r_width, amplitude, axis)
+            self.add(rng.uniform(0.018, 0.022), rng.uniform(0.007, 0.009),
+                     -amplitude * rng.uniform(0.9, 0.97), axis)
+            self.add(-rng.uniform(0.14, 0.18), rng.uniform(0.02, 0.03),
+                     rng.uniform(0.1, 0.2), np.abs(axis))
+            self.add(rng.uniform(0.22, 0.3), rng.uniform(0.035, 0.05),
+                     rng.uniform(0.2, 0.4), np.abs(axis))
         else:
             r_width = rng.uniform(0.007, 0.011)
             self.add(0.0, r_width, rng.uniform(0.8, 1.5), axis)
-            if not narrow_only:
+            if kind != "narrow":
                 self.add(-rng.uniform(0.018, 0.025), rng.uniform(0.005, 0.008),
                          -rng.uniform(0.05, 0.15), axis)
                 self.add(rng.uniform(0.02, 0.03), rng.uniform(0.006, 0.01),
@@ -63,13 +83,14 @@ class Morphology:
     def add(self, centre, width, amplitude, gains):
         self.waves.append((centre, width, amplitude, np.array(gains, dtype=float)))
 
-    def render(self, record, time, scale, rr):
+    def render(self, record, time, scale, rr, placed):
         """Add one beat centred on its R wave at the given time (s)."""
         for centre, width, amplitude, gains in self.waves:
             # Shorten late waves at fast rates
             if centre > 0.1:
                 centre *= min(1.0, np.sqrt(rr))
             middle = time + centre
+            placed.append((middle, width, amplitude * scale, gains))
             first = max(0, int((middle - 5 * width) * RATE))
             last = min(record.shape[1], int((middle + 5 * width) * RATE) + 1)
             if first >= last:
@@ -77,6 +98,18 @@ class Morphology:
             t = np.arange(first, last) / RATE
             wave = amplitude * scale * np.exp(-0.5 * ((t - middle) / width) ** 2)
             record[:, first:last] += gains[:, None] * wave[None, :]
+
+
+def input_apex(placed, time, signs):
+    """Time (s) of the largest sign-weighted lead sum of the clean input near an R wave."""
+    fine = time + np.arange(-0.03, 0.03, FINE_STEP)
+    total = np.zeros_like(fine)
+    for middle, width, amplitude, gains in placed:
+        if abs(middle - time) > 0.5:
+            continue
+        weight = float(np.dot(signs, gains)) * amplitude
+        total += weight * np.exp(-0.5 * ((fine - middle) / width) ** 2)
+    return float(fine[int(np.argmax(total))])
 
 
 def beat_times(spec, rng, seconds):
@@ -119,17 +152,46 @@ def beat_times(spec, rng, seconds):
     return beats
 
 
-def condition(record, spec):
+def condition(record, spec, mains_at):
     """Causal high-pass, notch and low-pass at 1 kHz, as in the conditioning engine."""
     high = float(spec.get("hp", "0.5"))
-    mains = float(spec.get("mains", "50"))
     low = float(spec.get("lp", "40"))
     b_hp, a_hp = signal.butter(2, high, "highpass", fs=RATE)
-    b_notch, a_notch = signal.iirnotch(mains, 30, fs=RATE)
     b_lp, a_lp = signal.butter(2, low, "lowpass", fs=RATE)
     out = signal.lfilter(b_hp, a_hp, record, axis=1)
-    out = signal.lfilter(b_notch, a_notch, out, axis=1)
-    return signal.lfilter(b_lp, a_lp, out, axis=1)
+
+    # Switch the notch with the mains setting and keep its state
+    notched = np.zeros_like(out)
+    state = np.zeros((record.shape[0], 2))
+    edges = [0] + [tick for tick in range(1, record.shape[1]) if mains_at[tick] != mains_at[tick - 1]]
+    edges.append(record.shape[1])
+    for first, last in zip(edges[:-1], edges[1:]):
+        b_notch, a_notch = signal.iirnotch(60 if mains_at[first] else 50, 30, fs=RATE)
+        notched[:, first:last], state = signal.lfilter(b_notch, a_notch, out[:, first:last],
+                                                       axis=1, zi=state)
+    return signal.lfilter(b_lp, a_lp, notched, axis=1)
+
+
+def timing_branch(decimated, mains_at):
+    """Timing samples: the decimator's timing FIR, switched per tick with the mains setting."""
+    out = np.zeros_like(decimated)
+    for setting, mains in enumerate((50, 60)):
+        taps = np.array(design_fir.design_timing(mains), dtype=np.int64)
+        chosen = mains_at == setting
+        for lead in range(LEADS):
+            total = np.convolve(decimated[lead], taps)[:decimated.shape[1]]
+            values = (total + (1 << (TIMING_SHIFT - 1))) >> TIMING_SHIFT
+            out[lead, chosen] = np.clip(values, -SAMPLE_MAX - 1, SAMPLE_MAX)[chosen]
+    return out
+
+
+def add_window(windows, arrival, energy, timing):
+    """Open a window, or extend the last one as the pacer detector does."""
+    if windows and energy[0] <= windows[-1][2] + 1:
+        first_energy, first_timing = windows[-1][1], windows[-1][3]
+        windows.append((arrival, first_energy, energy[1], first_timing, timing[1]))
+    else:
+        windows.append((arrival, energy[0], energy[1], timing[0], timing[1]))
 
 
 def main():
@@ -145,10 +207,20 @@ def main():
     print(f"make_ecg: {seconds:.0f} s, spec {args.spec}")
 
     beats = beat_times(spec, rng, seconds)
-    wide_all = spec.get("shape") == "wide"
-    normal = Morphology(rng, wide_all, narrow_only=spec.get("shape") == "narrow")
+    shape = spec.get("shape", "normal")
+    if shape == "mix":
+        # Narrow, wide, broad ventricular and biphasic complexes with one lead sign pattern
+        normal = Morphology(rng, "normal")
+        signs = np.sign(normal.axis)
+        mixed = [normal, Morphology(rng, "wide", signs * rng.uniform(0.5, 1.0, LEADS)),
+                 Morphology(rng, "broad", signs * rng.uniform(0.5, 1.0, LEADS)),
+                 Morphology(rng, "biphasic", signs * rng.uniform(0.5, 1.0, LEADS))]
+        for number in range(len(beats)):
+            beats[number][2] = "NVVB"[number % 4]
+    else:
+        normal = Morphology(rng, shape)
     broad = spec.get("vshape") == "broad"
-    ventricular = [Morphology(rng, True, broad=broad) for _ in range(2)]
+    ventricular = [Morphology(rng, "broad" if broad else "wide") for _ in range(2)]
     every = int(spec.get("vevery", "0"))
     if every:
         for number in range(1, len(beats), every):
@@ -162,24 +234,39 @@ def main():
 
     clean = np.zeros((LEADS, ticks))
     kinds = []
+    placed = []
+    shapes = []
     for number, (time, rr, kind) in enumerate(beats):
+        if shape == "mix":
+            chosen = mixed[number % 4]
+        elif kind == "V" or number in spiked:
+            chosen = ventricular[number % 2]
+        else:
+            chosen = normal
+        shapes.append(chosen)
         if number in drop:
             kinds.append(None)
             continue
         scale = weak_scale if number in weak else 1.0
         scale *= float(spec.get("gain", "1"))
         scale *= rng.uniform(0.9, 1.1) if "rr" not in spec else 1.0
-        shape = ventricular[number % 2] if kind == "V" or number in spiked else normal
-        shape.render(clean, time, scale, rr)
+        chosen.render(clean, time, scale, rr, placed)
         kinds.append(kind)
+
+    # Mains setting per tick, switched at the listed positions
+    mains = float(spec.get("mains", "50"))
+    mains_at = np.full(ticks, 1 if mains == 60 else 0, dtype=np.int64)
+    for position in number_list(spec.get("mainsswitch", "")):
+        mains_at[position:] ^= 1
 
     # Interference
     t = np.arange(ticks) / RATE
     noisy = clean.copy()
     noise = float(spec.get("noise", "0.01"))
     wander = float(spec.get("wander", "0"))
-    mains = float(spec.get("mains", "50"))
     mains_level = float(spec.get("mainslevel", "0"))
+    mains_freq = np.where(mains_at == 1, 60.0, 50.0)
+    mains_phase = 2 * np.pi * np.cumsum(mains_freq) / RATE
     for lead in range(LEADS):
         noisy[lead] += rng.normal(0, noise, ticks)
         if wander > 0:
@@ -187,7 +274,7 @@ def main():
                 noisy[lead] += wander / 3 * np.sin(2 * np.pi * rng.uniform(0.05, 0.5) * t
                                                    + rng.uniform(0, 2 * np.pi))
         if mains_level > 0:
-            noisy[lead] += mains_level * np.sin(2 * np.pi * mains * t + rng.uniform(0, 2 * np.pi))
+            noisy[lead] += mains_level * np.sin(mains_phase + rng.uniform(0, 2 * np.pi))
     bursts = int(spec.get("bursts", "0"))
     for _ in range(bursts):
         start = rng.integers(0, ticks - 2000)
@@ -195,56 +282,79 @@ def main():
         lead = rng.integers(0, LEADS)
         noisy[lead, start:start + length] += rng.normal(0, 4 * noise, length)
 
-    # Pacing spikes 40 ms before the R wave of paced beats
+    # Pacing spikes, 40 ms before the R wave unless an offset is given
     spike_ticks = []
+    spike_offset = int(spec.get("spikeat", "-40"))
     for number in sorted(spiked):
-        spike = int(round(beats[number][0] * RATE)) - 40
+        spike = int(round(beats[number][0] * RATE)) + spike_offset
         noisy[:, spike:spike + 2] += 5.0
         spike_ticks.append(spike)
+    for position in number_list(spec.get("spiketick", "")):
+        noisy[:, position:position + 2] += 5.0
+        spike_ticks.append(position)
 
     # Electrode off: the front end rails, and the filters ring when it returns
     if "offraw" in spec:
         lead, start, stop = number_list(spec["offraw"])
         noisy[lead, start:stop] = SAMPLE_MAX / LSB_PER_MV
 
-    conditioned = condition(noisy, spec)
-    reference = condition(clean, spec)
+    conditioned = condition(noisy, spec, mains_at)
+    reference = condition(clean, spec, mains_at)
     # Add the start-up ringing of the filters after a reset
     if "startup" in spec:
         ring = float(spec["startup"]) * np.exp(-t / 0.06) * np.sin(2 * np.pi * 25 * t)
         conditioned += ring[None, :] * rng.uniform(0.5, 1.0, LEADS)[:, None]
     samples = np.clip(np.round(conditioned * LSB_PER_MV), -SAMPLE_MAX - 1, SAMPLE_MAX)
     samples = samples.astype(np.int64)
+    decimated = np.clip(np.round(noisy * LSB_PER_MV), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)
 
     # Lead off: rail the lead and clear its usable bit
     usable = np.full((LEADS, ticks), 1, dtype=np.int64)
     if "off" in spec:
         lead, start, stop = number_list(spec["off"])
         usable[lead, start:stop] = 0
-        samples[lead, start:stop] = SAMPLE_MAX - rng.integers(0, 1 << 16, stop - start)
-    # Blank the span around each paced beat, as the pacer detector will
+        railed = SAMPLE_MAX - rng.integers(0, 1 << 16, stop - start)
+        samples[lead, start:stop] = railed
+        decimated[lead, start:stop] = railed
     if "offraw" in spec:
         lead, start, stop = number_list(spec["offraw"])
         usable[lead, start:stop] = 0
-    if "alloff" in spec:
-        start, stop = number_list(spec["alloff"])
-        usable[:, start:stop] = 0
-        samples[:, start:stop] = SAMPLE_MAX
+    for item in spec.get("alloff", "").split(";"):
+        if item:
+            start, stop = number_list(item)
+            usable[:, start:stop] = 0
+            samples[:, start:stop] = SAMPLE_MAX
+            decimated[:, start:stop] = SAMPLE_MAX
     if "garbage" in spec:
         lead = int(spec["garbage"])
         samples[lead] = rng.integers(-SAMPLE_MAX, SAMPLE_MAX, ticks)
-    blank = np.zeros(ticks, dtype=np.int64)
-    paced = set(number_list(spec.get("pace", "")))
-    for number in paced:
-        r_tick = int(round(beats[number][0] * RATE))
-        blank[max(0, r_tick - 15):r_tick + 9] = 1
-    for spike in spike_ticks:
-        blank[max(0, spike - 2):spike + 20] = 1
+        decimated[lead] = rng.integers(-SAMPLE_MAX, SAMPLE_MAX, ticks)
+    timing = timing_branch(decimated, mains_at)
 
-    # Apex of the clean conditioned signal near each R
-    summed = np.abs(reference).sum(axis=0)
+    # Blanking windows, energy and timing ranges in positions, as the pacer detector gives them
+    ranges = []
+    for number in set(number_list(spec.get("pace", ""))):
+        r_tick = int(round(beats[number][0] * RATE))
+        ranges.append((r_tick - 15, r_tick + 8))
+    for spike in spike_ticks:
+        ranges.append((spike - 2, spike + 19))
+    windows = []
+    arrive = int(spec.get("blankarrive", "8"))
+    for energy in sorted(ranges):
+        add_window(windows, energy[0] - arrive, energy, (energy[0], energy[1] + 2 * TIMING_DELAY))
+
+    # Expected flags: paced when a window touches the fit points or the confirmation span
+    paced = set()
+    for number, (time, rr, kind) in enumerate(beats):
+        apex = int(round(time * RATE)) + TIMING_DELAY
+        for _, first_energy, last_energy, first_timing, last_timing in windows:
+            if (first_energy <= apex + 24 and last_energy >= apex - 6) or \
+               (first_timing <= apex + 24 and last_timing >= apex - 6):
+                paced.add(number)
+
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "ann.txt"), "w") as ann:
+        summed = np.abs(reference).sum(axis=0)
         for number, (time, rr, kind) in enumerate(beats):
             if kinds[number] is None:
                 continue
@@ -254,15 +364,24 @@ def main():
             if high - low < APEX_SPAN:
                 continue
             apex = low + int(np.argmax(summed[low:high]))
-            expect = "S" if number in weak else "P" if number in paced | spiked else "R"
-            ann.write(f"beat {r_tick + first_index} {apex + first_index} {kind} {expect}\n")
+            signs = np.sign(shapes[number].axis)
+            source = input_apex(placed, time, signs)
+            source_cycles = int(round((source * RATE + first_index) * CYCLES_PER_TICK))
+            expect = "S" if number in weak else "P" if number in paced else "R"
+            ann.write(f"beat {r_tick + first_index} {apex + first_index} {kind} {expect} "
+                      f"{source_cycles}\n")
         for number in number_list(spec.get("pauses", "")):
             r_tick = int(round(beats[number][0] * RATE))
-            ann.write(f"pause {r_tick + first_index} 0 N R\n")
+            ann.write(f"pause {r_tick + first_index} 0 N R 0\n")
+    with open(os.path.join(args.out, "blank.txt"), "w") as handle:
+        for arrival, first_energy, last_energy, first_timing, last_timing in windows:
+            values = (arrival, first_energy, last_energy, first_timing, last_timing)
+            handle.write(" ".join(str(value + first_index) for value in values) + "\n")
     mask = usable[0] | usable[1] << 1 | usable[2] << 2
-    table = np.column_stack([np.arange(ticks) + first_index, samples.T, mask, blank])
+    table = np.column_stack([np.arange(ticks) + first_index, samples.T, mask, timing.T, mains_at])
     np.savetxt(os.path.join(args.out, "stim.txt"), table, fmt="%d")
-    print(f"make_ecg: {len([k for k in kinds if k])} beats, {ticks} ticks written to {args.out}")
+    print(f"make_ecg: {len([k for k in kinds if k])} beats, {ticks} ticks, {len(windows)} "
+          f"blanking windows written to {args.out}")
     return 0
 
 

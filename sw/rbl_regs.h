@@ -30,6 +30,7 @@
 #define RBL_REFRACTORY            0x088u
 #define RBL_PAUSE                 0x08Cu
 #define RBL_LEAD_ENABLE           0x090u
+#define RBL_RSYNC_POLARITY        0x094u
 #define RBL_PRE_FIDUCIAL          0x0A0u
 #define RBL_MODEL_ADDR            0x0C0u
 #define RBL_MODEL_LOAD            0x0C4u
@@ -74,11 +75,12 @@
 #define RBL_RUN_LIMIT_RESET           64u
 #define RBL_FLAT_THRESHOLD_RESET      0x002000u
 #define RBL_NOISE_THRESHOLD_RESET     0x00060000u
-#define RBL_RSYNC_DELAY_RESET         24u
+#define RBL_RSYNC_DELAY_RESET         25u
 #define RBL_RSYNC_WIDTH_RESET         10u
 #define RBL_REFRACTORY_RESET          200u
 #define RBL_PAUSE_RESET               2000u
 #define RBL_LEAD_ENABLE_RESET         0x7u
+#define RBL_RSYNC_POLARITY_RESET      0u
 #define RBL_PRE_FIDUCIAL_RESET        96u
 #define RBL_WRITE_BURSTS_RESET        4u
 #define RBL_PACER_CTRL_RESET          1u
@@ -91,8 +93,9 @@
 #define RBL_BIGEMINY_LENGTH_RESET     6u
 
 /* Clamp limits */
-#define RBL_RSYNC_DELAY_MIN       24u
-#define RBL_RSYNC_DELAY_MAX       32u
+#define RBL_RSYNC_DELAY_MIN       25u
+#define RBL_RSYNC_DELAY_MAX       29u
+#define RBL_RSYNC_WIDTH_MAX       191u
 #define RBL_RSYNC_WIDTH_MIN       1u
 #define RBL_REFRACTORY_MIN        198u
 #define RBL_PAUSE_MIN             400u
@@ -153,6 +156,11 @@
 #define RBL_REFRACTORY_MASK           0x00000FFFu
 #define RBL_PAUSE_MASK                0x00000FFFu
 #define RBL_LEAD_ENABLE_MASK          0x00000007u
+#define RBL_RSYNC_POLARITY_MASK       0x0000003Fu
+#define RBL_RSYNC_POLARITY_SHIFT(k)   (2u * (k))
+#define RBL_RSYNC_POLARITY_LEARNED    0u
+#define RBL_RSYNC_POLARITY_POSITIVE   1u
+#define RBL_RSYNC_POLARITY_NEGATIVE   2u
 #define RBL_PRE_FIDUCIAL_MASK         0x000000FFu
 
 /* QUALITY, lead k in bits [4k+3:4k] */

@@ -3,15 +3,19 @@
 module tb_qrs_detector;
   import rbl_pkg::*;
 
-  localparam int unsigned TickSpacing = 8;
-  localparam int unsigned OutputLatency = 6;
+  localparam int unsigned TickSpacing = 32;
+  localparam int unsigned OutputLatency = 28;
+  localparam int unsigned TimingLead = 3;
   localparam int MatchWindow = 100;
+  localparam longint TopOffset = 72569;
+  localparam longint LatencyLimit = 50 * 8192;
 
   typedef struct {
     longint tick;
     longint apex;
     string kind;
     string expect_kind;
+    longint source;
     int fiducial;
   } beat_entry_t;
 
@@ -21,17 +25,32 @@ module tb_qrs_detector;
     bit search_back;
     bit late;
     bit pacer;
+    bit settling;
+    int fraction;
     bit matched;
   } fiducial_entry_t;
+
+  typedef struct {
+    longint arrival;
+    longint energy_first;
+    longint energy_last;
+    longint timing_first;
+    longint timing_last;
+  } window_entry_t;
 
   logic clk;
   logic rst_n;
   logic clear;
+  logic timing_valid;
+  sample_t [NumLeads-1:0] timing;
+  logic timing_mains_60;
   logic tick_valid;
   tick_bus_t tick;
   logic [NumLeads-1:0] usable;
-  logic blank;
+  logic blank_valid;
+  blank_t blank;
   logic [NumLeads-1:0] lead_enable;
+  logic [2*NumLeads-1:0] polarity_mode;
   logic [5:0] rsync_delay;
   logic [7:0] rsync_width;
   logic [11:0] refractory;
@@ -48,11 +67,16 @@ module tb_qrs_detector;
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
       .clear_i                 (clear),
+      .timing_valid_i          (timing_valid),
+      .timing_i                (timing),
+      .timing_mains_60_i       (timing_mains_60),
       .tick_valid_i            (tick_valid),
       .tick_i                  (tick),
       .usable_i                (usable),
+      .blank_valid_i           (blank_valid),
       .blank_i                 (blank),
       .lead_enable_i           (lead_enable),
+      .polarity_mode_i         (polarity_mode),
       .rsync_delay_i           (rsync_delay),
       .rsync_width_i           (rsync_width),
       .refractory_i            (refractory),
@@ -73,16 +97,28 @@ module tb_qrs_detector;
   longint stim_index[$];
   int stim_sample[NumLeads][$];
   int stim_usable[$];
-  int stim_blank[$];
+  int stim_timing[NumLeads][$];
+  int stim_mains[$];
+  window_entry_t windows[$];
   beat_entry_t beats[$];
   longint pause_after[$];
   fiducial_entry_t fiducials[$];
   longint watermark_label[$];
   longint watermark_value[$];
-  longint rsync_rise[$];
-  longint rsync_fall[$];
+  longint rise_cycle[$];
+  longint fall_cycle[$];
+  longint strobe_cycle[longint];
+  bit slow_tick[longint];
   int errors;
   int drop_pulses;
+
+  // Latest strobe
+  longint last_strobe;
+  longint last_label;
+  longint clear_cycle;
+  bit running;
+  bit rsync_seen;
+  tick_t watermark_seen;
 
   string outdir;
   string spec;
@@ -91,12 +127,14 @@ module tb_qrs_detector;
   int refractory_setting;
   int pause_setting;
   int enable_setting;
+  int polarity_setting;
   longint change_at;
   int delay_after;
   int width_after;
   int refractory_after;
   int pause_after_change;
   int enable_after;
+  int spacing;
   int spacing_extra;
   longint clear_at;
   int min_se;
@@ -104,7 +142,10 @@ module tb_qrs_detector;
   bit check_apex;
   bit check_kind;
   bit use_reset;
+  bit measure_latency;
   int expect_pauses;
+  int expect_learning;
+  int expect_settling;
   int score_from;
 
   function automatic int clamp(int value, int low, int high);
@@ -123,7 +164,14 @@ module tb_qrs_detector;
   function automatic int width_at(longint index);
     int value;
     value = (change_at >= 0 && index >= change_at) ? width_after : width_setting;
-    return (value == 0) ? 1 : value;
+    return clamp(value, 1, int'(RsyncWidthMax));
+  endfunction
+
+  function automatic int mains_at(longint index);
+    longint position;
+    position = index - stim_index[0];
+    if (position < 0 || position >= stim_index.size()) return 0;
+    return stim_mains[position];
   endfunction
 
   task automatic fail(string message);
@@ -141,9 +189,11 @@ module tb_qrs_detector;
     string word;
     longint first;
     longint second;
+    longint source;
     string kind;
     string expect_kind;
-    int fields[6];
+    longint fields[9];
+    longint window[5];
 
     command = $sformatf("python3 scripts/make_ecg.py %s --out %s", spec, outdir);
     $display("tb: %s", command);
@@ -160,22 +210,36 @@ module tb_qrs_detector;
     end
     while ($fscanf(
         handle,
-        "%d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d\n",
         fields[0],
         fields[1],
         fields[2],
         fields[3],
         fields[4],
-        fields[5]
-    ) == 6) begin
-      stim_index.push_back(longint'(fields[0]));
+        fields[5],
+        fields[6],
+        fields[7],
+        fields[8]
+    ) == 9) begin
+      stim_index.push_back(fields[0]);
       for (int lead = 0; lead < NumLeads; lead++) begin
-        stim_sample[lead].push_back(fields[lead+1]);
+        stim_sample[lead].push_back(int'(fields[lead+1]));
+        stim_timing[lead].push_back(int'(fields[lead+5]));
       end
-      stim_usable.push_back(fields[4]);
-      stim_blank.push_back(fields[5]);
+      stim_usable.push_back(int'(fields[4]));
+      stim_mains.push_back(int'(fields[8]));
     end
     $fclose(handle);
+
+    handle = $fopen({outdir, "/blank.txt"}, "r");
+    if (handle != 0) begin
+      while ($fscanf(
+          handle, "%d %d %d %d %d\n", window[0], window[1], window[2], window[3], window[4]
+      ) == 5) begin
+        windows.push_back('{window[0], window[1], window[2], window[3], window[4]});
+      end
+      $fclose(handle);
+    end
 
     handle = $fopen({outdir, "/ann.txt"}, "r");
     if (handle == 0) begin
@@ -183,19 +247,20 @@ module tb_qrs_detector;
       $finish;
     end
     while ($fscanf(
-        handle, "%s %d %d %s %s\n", word, first, second, kind, expect_kind
-    ) == 5) begin
+        handle, "%s %d %d %s %s %d\n", word, first, second, kind, expect_kind, source
+    ) == 6) begin
       if (word == "beat") begin
-        beats.push_back('{first, second, kind, expect_kind, -1});
+        beats.push_back('{first, second, kind, expect_kind, source, -1});
       end else begin
         pause_after.push_back(first);
       end
     end
     $fclose(handle);
-    $display("tb: %0d ticks, %0d annotated beats", stim_index.size(), beats.size());
+    $display("tb: %0d ticks, %0d annotated beats, %0d blanking windows", stim_index.size(),
+             beats.size(), windows.size());
   endtask
 
-  task automatic write_settings();
+  task automatic write_settings(bit final_values);
     int handle;
     handle = $fopen({outdir, "/settings.txt"}, "w");
     $fdisplay(handle, "delay %0d", delay_setting);
@@ -203,6 +268,7 @@ module tb_qrs_detector;
     $fdisplay(handle, "refractory %0d", refractory_setting);
     $fdisplay(handle, "pause %0d", pause_setting);
     $fdisplay(handle, "enable %0d", enable_setting);
+    $fdisplay(handle, "polarity %0d", polarity_setting);
     $fdisplay(handle, "clear_at %0d", clear_at);
     $fdisplay(handle, "change_at %0d", change_at);
     $fdisplay(handle, "delay_after %0d", delay_after);
@@ -210,114 +276,190 @@ module tb_qrs_detector;
     $fdisplay(handle, "refractory_after %0d", refractory_after);
     $fdisplay(handle, "pause_after %0d", pause_after_change);
     $fdisplay(handle, "enable_after %0d", enable_after);
+    if (final_values) begin
+      $fdisplay(handle, "clear_cycle %0d", clear_cycle);
+    end
     $fclose(handle);
   endtask
 
-  // Drive every tick and watch the outputs
-  task automatic run_record();
-    longint label;
-    bit rsync_seen;
-    tick_t watermark_seen;
-    bit clear_seen;
-    int phase;
-    int spacing;
+  // Cycle number from the time, counting rising edges so far
+  function automatic longint cycle_now();
+    return longint'(($time + 5) / 10);
+  endfunction
 
-    label = -1;
-    rsync_seen = 1'b0;
-    watermark_seen = '0;
-    clear_seen = 1'b0;
-    for (int position = 0; position <= stim_index.size(); position++) begin
-      spacing = int'(TickSpacing) +
-          ((spacing_extra > 0) ? int'($urandom_range(0, spacing_extra)) : 0);
-      for (phase = 0; phase < spacing; phase++) begin
+  // Watch the outputs on their changes only, to keep long records fast
+  always @(posedge fiducial_valid) begin
+    @(negedge clk);
+    if (running) begin
+      if (cycle_now() != last_strobe + OutputLatency) begin
+        fail($sformatf(
+             "fiducial strobe %0d cycles after the strobe of tick %0d",
+             cycle_now() - last_strobe,
+             last_label
+             ));
+      end
+      fiducials.push_back('{last_label, longint'(fiducial.tick), fiducial.search_back,
+                          fiducial.late, fiducial.pacer, fiducial.settling, int'(fiducial.fraction),
+                          1'b0});
+      if (fiducial_valid) begin
         @(negedge clk);
-
-        // Observe outputs of the last tick, or of a clear in the cycle before
         if (fiducial_valid) begin
-          if (phase != int'(OutputLatency)) begin
-            fail($sformatf("fiducial strobe in phase %0d of tick %0d", phase, label));
-          end
-          fiducials.push_back('{label, longint'(fiducial.tick), fiducial.search_back, fiducial.late,
-                              fiducial.pacer, 1'b0});
-        end
-        if (watermark != watermark_seen) begin
-          if (phase != int'(OutputLatency) && !clear_seen) begin
-            fail($sformatf("watermark change in phase %0d of tick %0d", phase, label));
-          end
-          watermark_label.push_back(label);
-          watermark_value.push_back(longint'(watermark));
-          watermark_seen = watermark;
-        end
-        if (rsync != rsync_seen) begin
-          if (phase != int'(OutputLatency) && !clear_seen) begin
-            fail($sformatf("rsync change in phase %0d of tick %0d", phase, label));
-          end
-          if (rsync) begin
-            rsync_rise.push_back(label);
-          end else begin
-            rsync_fall.push_back(label);
-          end
-          rsync_seen = rsync;
-        end
-        if (drop) begin
-          drop_pulses++;
-        end
-        clear_seen = 1'b0;
-
-        // Drive the next strobe, or a clear just before it
-        tick_valid = 1'b0;
-        clear = 1'b0;
-        if (position < stim_index.size()) begin
-          if (phase == 0) begin
-            tick_valid = 1'b1;
-            tick.index = tick_t'(stim_index[position]);
-            for (int lead = 0; lead < NumLeads; lead++) begin
-              tick.sample[lead] = sample_t'(stim_sample[lead][position]);
-            end
-            usable = NumLeads'(stim_usable[position]);
-            if (change_at >= 0 && stim_index[position] >= change_at) begin
-              lead_enable = NumLeads'(enable_after);
-              rsync_delay = 6'(delay_after);
-              rsync_width = 8'(width_after);
-              refractory = 12'(refractory_after);
-              pause = 12'(pause_after_change);
-            end
-            blank = stim_blank[position][0];
-            label = stim_index[position];
-          end else if (position + 1 < stim_index.size() && stim_index[position+1] == clear_at) begin
-            // Reset ends, or clear is high, in the cycle before the next strobe
-            if (use_reset && phase == spacing - 2) begin
-              rst_n = 1'b0;
-              clear_seen = 1'b1;
-              label = clear_at;
-            end else if (phase == spacing - 1) begin
-              if (use_reset) begin
-                rst_n = 1'b1;
-              end else begin
-                clear = 1'b1;
-              end
-              clear_seen = 1'b1;
-              label = clear_at;
-            end
-          end
-        end
-        if (position > 0 && position % 50000 == 0 && phase == 0) begin
-          $display("tb: tick %0d of %0d, %0d fiducials", position, stim_index.size(),
-                   fiducials.size());
+          fail("fiducial strobe longer than one cycle");
         end
       end
     end
-    if (rsync_seen) begin
-      rsync_fall.push_back(-1);
+  end
+
+  always @(watermark) begin
+    @(negedge clk);
+    if (running && watermark != watermark_seen) begin
+      if (clear_cycle >= 0 && cycle_now() >= clear_cycle && cycle_now() <= clear_cycle + 3) begin
+        watermark_label.push_back(clear_at);
+      end else begin
+        if (cycle_now() != last_strobe + OutputLatency) begin
+          fail($sformatf(
+               "watermark change %0d cycles after the strobe of tick %0d",
+               cycle_now() - last_strobe,
+               last_label
+               ));
+        end
+        watermark_label.push_back(last_label);
+      end
+      watermark_value.push_back(longint'(watermark));
+      watermark_seen = watermark;
     end
+  end
+
+  always @(rsync) begin
+    @(negedge clk);
+    if (running && rsync != rsync_seen) begin
+      if (rsync) begin
+        rise_cycle.push_back(cycle_now());
+        fall_cycle.push_back(-1);
+      end else begin
+        if (clear_cycle >= 0 && cycle_now() >= clear_cycle && cycle_now() <= clear_cycle + 3) begin
+          fall_cycle[fall_cycle.size()-1] = -2;
+        end else begin
+          fall_cycle[fall_cycle.size()-1] = cycle_now();
+        end
+      end
+      rsync_seen = rsync;
+    end
+  end
+
+  always @(posedge drop) begin
+    if (running) begin
+      drop_pulses++;
+    end
+  end
+
+  // Wait a number of cycles from one falling edge to another
+  task automatic wait_cycles(int count);
+    if (count > 0) begin
+      #(10 * count - 1);
+      @(negedge clk);
+    end
+  endtask
+
+  // Drive every tick: window, timing sample, then the strobe
+  task automatic run_record();
+    int window_next;
+    int gap;
+    int phase;
+
+    window_next = 0;
+    running = 1'b1;
+    for (int position = 0; position < stim_index.size(); position++) begin
+      longint index;
+      index = stim_index[position];
+      gap   = spacing + ((spacing_extra > 0) ? int'($urandom_range(0, spacing_extra)) : 0);
+      if (slow_tick.exists(index)) begin
+        gap = int'(CyclesPerTick);
+      end
+
+      // Windows in force from this tick arrive just after the previous strobe
+      phase = 1;
+      while (window_next < windows.size() && windows[window_next].arrival <= index) begin
+        if (!(clear_at >= 0 && index == clear_at)) begin
+          blank_valid = 1'b1;
+          blank.energy.first = tick_t'(windows[window_next].energy_first);
+          blank.energy.last = tick_t'(windows[window_next].energy_last);
+          blank.timing.first = tick_t'(windows[window_next].timing_first);
+          blank.timing.last = tick_t'(windows[window_next].timing_last);
+          wait_cycles(1);
+          blank_valid = 1'b0;
+          phase++;
+        end
+        window_next++;
+      end
+
+      // Clear, or a reset that ends, just before the timing sample of this tick
+      if (clear_at >= 0 && index == clear_at) begin
+        wait_cycles(gap - int'(TimingLead) - phase - 2);
+        if (use_reset) begin
+          rst_n = 1'b0;
+          clear_cycle = cycle_now();
+        end
+        wait_cycles(1);
+        if (use_reset) begin
+          rst_n = 1'b1;
+        end else begin
+          clear = 1'b1;
+          clear_cycle = cycle_now();
+        end
+        wait_cycles(1);
+        clear = 1'b0;
+      end else begin
+        wait_cycles(gap - int'(TimingLead) - phase);
+      end
+
+      // Timing sample of this tick, a few cycles before its strobe
+      timing_valid = 1'b1;
+      for (int lead = 0; lead < NumLeads; lead++) begin
+        timing[lead] = sample_t'(stim_timing[lead][position]);
+      end
+      timing_mains_60 = stim_mains[position][0];
+      wait_cycles(1);
+      timing_valid = 1'b0;
+      wait_cycles(int'(TimingLead) - 1);
+
+      // Strobe
+      tick_valid = 1'b1;
+      tick.index = tick_t'(index);
+      for (int lead = 0; lead < NumLeads; lead++) begin
+        tick.sample[lead] = sample_t'(stim_sample[lead][position]);
+      end
+      usable = NumLeads'(stim_usable[position]);
+      if (change_at >= 0 && index >= change_at) begin
+        lead_enable = NumLeads'(enable_after);
+        rsync_delay = 6'(delay_after);
+        rsync_width = 8'(width_after);
+        refractory = 12'(refractory_after);
+        pause = 12'(pause_after_change);
+      end
+      last_strobe = cycle_now();
+      last_label = index;
+      strobe_cycle[index] = cycle_now();
+      wait_cycles(1);
+      tick_valid = 1'b0;
+      if (position > 0 && position % 20000 == 0) begin
+        $display("tb: tick %0d of %0d, %0d fiducials", position, stim_index.size(),
+                 fiducials.size());
+      end
+    end
+
+    // Let the last events happen
+    wait_cycles(spacing + 8192 + int'(OutputLatency));
+    running = 1'b0;
   endtask
 
   task automatic write_results();
     int handle;
     handle = $fopen({outdir, "/fid_rtl.txt"}, "w");
     foreach (fiducials[i]) begin
-      $fdisplay(handle, "%0d %0d %0d %0d %0d", fiducials[i].label, fiducials[i].tick,
-                fiducials[i].search_back, fiducials[i].late, fiducials[i].pacer);
+      $fdisplay(handle, "%0d %0d %0d %0d %0d %0d %0d", fiducials[i].label, fiducials[i].tick,
+                fiducials[i].search_back, fiducials[i].late, fiducials[i].pacer,
+                fiducials[i].settling, fiducials[i].fraction);
     end
     $fclose(handle);
     handle = $fopen({outdir, "/wm_rtl.txt"}, "w");
@@ -326,25 +468,52 @@ module tb_qrs_detector;
     end
     $fclose(handle);
     handle = $fopen({outdir, "/rsync_rtl.txt"}, "w");
-    foreach (rsync_rise[i]) begin
-      $fdisplay(handle, "%0d %0d", rsync_rise[i], rsync_fall[i]);
+    foreach (rise_cycle[i]) begin
+      if (fall_cycle[i] == -2) begin
+        $fdisplay(handle, "%0d clear", rise_cycle[i]);
+      end else begin
+        $fdisplay(handle, "%0d %0d", rise_cycle[i], fall_cycle[i]);
+      end
     end
     $fclose(handle);
     handle = $fopen({outdir, "/count_rtl.txt"}, "w");
     $fdisplay(handle, "%0d %0d", search_back_count, drop_count);
     $fclose(handle);
+    handle = $fopen({outdir, "/cycles.txt"}, "w");
+    foreach (strobe_cycle[index]) begin
+      $fdisplay(handle, "%0d %0d", index, strobe_cycle[index]);
+    end
+    $fclose(handle);
   endtask
+
+  // Rise cycle of an R-sync event at tick k with offset o
+  function automatic longint event_cycle(longint k, int offset);
+    longint result;
+    if (!strobe_cycle.exists(k)) return -1;
+    result = strobe_cycle[k] + OutputLatency + offset;
+    if (strobe_cycle.exists(k + 1) && strobe_cycle[k+1] + OutputLatency < result) begin
+      result = strobe_cycle[k+1] + OutputLatency;
+    end
+    return result;
+  endfunction
+
+  function automatic bit pin_high_at(longint at);
+    foreach (rise_cycle[i]) begin
+      if (rise_cycle[i] <= at && (fall_cycle[i] < 0 || fall_cycle[i] > at)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit pulsed(fiducial_entry_t entry);
+    return !entry.search_back && !entry.late && !entry.pacer && !entry.settling;
+  endfunction
 
   // Order, watermark promise and R-sync timing
   task automatic check_rules();
-    int delay;
-    int width;
-    int pulse;
     longint last_tick;
     int mark;
+    int pulse;
 
-    delay = clamp(delay_setting, int'(RsyncDelayMin), int'(RsyncDelayMax));
-    width = (width_setting == 0) ? 1 : width_setting;
     last_tick = -1;
     mark = 0;
     foreach (fiducials[i]) begin
@@ -365,6 +534,10 @@ module tb_qrs_detector;
         fail($sformatf("fiducial %0d not after %0d", fiducials[i].tick, last_tick));
       end
       last_tick = fiducials[i].tick;
+      if (fiducials[i].search_back && (fiducials[i].fraction != 0 || fiducials[i].pacer
+                                       || fiducials[i].settling || fiducials[i].late)) begin
+        fail($sformatf("search-back fiducial %0d carries flags or a fraction", fiducials[i].tick));
+      end
     end
     for (int i = 1; i < watermark_value.size(); i++) begin
       if (watermark_value[i] < watermark_value[i-1] && watermark_label[i] != clear_at) begin
@@ -372,54 +545,54 @@ module tb_qrs_detector;
       end
     end
 
-    // Every timely real-time beat gets one pulse D ticks after its fiducial
+    // Every pulsed beat rises D ticks minus half a tick plus its fraction after the apex tick
     pulse = 0;
     foreach (fiducials[i]) begin
-      if (fiducials[i].search_back || fiducials[i].late) begin
+      longint apex;
+      longint expected;
+      int delay;
+      if (!pulsed(fiducials[i])) begin
         continue;
       end
       delay = delay_at(fiducials[i].label);
-      width = width_at(fiducials[i].tick + delay);
-      if (fiducials[i].label - fiducials[i].tick > delay) begin
+      apex  = fiducials[i].tick + longint'(TimingDelay[mains_at(fiducials[i].label)]);
+      if (fiducials[i].label - apex > delay - 1) begin
         fail($sformatf(
-             "beat %0d decided %0d ticks late without the late flag",
+             "beat %0d decided %0d ticks after its apex without the late flag",
              fiducials[i].tick,
-             fiducials[i].label - fiducials[i].tick
+             fiducials[i].label - apex
              ));
       end
-      if (clear_at >= 0 && fiducials[i].tick + delay >= clear_at && fiducials[i].label < clear_at)
-      begin
+      expected = event_cycle(apex + delay - 1, 4096 + fiducials[i].fraction);
+      if (expected < 0 || (clear_at >= 0 && apex + delay - 1 >= clear_at - 1
+                           && fiducials[i].label < clear_at)) begin
         continue;
       end
-      if (pulse >= rsync_rise.size()) begin
-        fail($sformatf("no R-sync pulse for fiducial %0d", fiducials[i].tick));
-        continue;
+      while (pulse < rise_cycle.size() && rise_cycle[pulse] < expected) begin
+        pulse++;
       end
-      if (rsync_rise[pulse] != fiducials[i].tick + delay) begin
+      if (pulse < rise_cycle.size() && rise_cycle[pulse] == expected) begin
+        pulse++;
+      end else if (!pin_high_at(expected)) begin
         fail($sformatf(
-             "R-sync for fiducial %0d rose at tick %0d, expected %0d",
+             "no R-sync rise at cycle %0d for fiducial %0d (fraction %0d)",
+             expected,
              fiducials[i].tick,
-             rsync_rise[pulse],
-             fiducials[i].tick + delay
-             ));
-      end else if (rsync_fall[pulse] != rsync_rise[pulse] + width && rsync_fall[pulse] != -1
-                   && rsync_fall[pulse] != clear_at) begin
-        fail($sformatf(
-             "R-sync for fiducial %0d fell at tick %0d, expected %0d",
-             fiducials[i].tick,
-             rsync_fall[pulse],
-             rsync_rise[pulse] + width
+             fiducials[i].fraction
              ));
       end
-      pulse++;
-    end
-    if (pulse != rsync_rise.size()) begin
-      fail($sformatf("%0d R-sync pulses for %0d timely beats", rsync_rise.size(), pulse));
     end
     if (drop_count != 0 || drop_pulses != 0) begin
       fail($sformatf("%0d search-back candidates dropped", drop_count));
     end
   endtask
+
+  // Find the rise of the pulse of one fiducial
+  function automatic longint rise_of(fiducial_entry_t entry);
+    longint apex;
+    apex = entry.tick + longint'(TimingDelay[mains_at(entry.label)]);
+    return event_cycle(apex + delay_at(entry.label) - 1, 4096 + entry.fraction);
+  endfunction
 
   // Match fiducials to annotations and score the detector
   task automatic score();
@@ -429,29 +602,32 @@ module tb_qrs_detector;
     int false_negative;
     int false_positive;
     int search_back_beats;
-    int worst_offset;
     int late_beats;
+    int paced_beats;
+    int settling_beats;
+    real worst_offset;
     real sensitivity;
     real predictivity;
     int pauses_seen;
-    int pause_cursor;
+    int learning_ends;
     int pause_value;
-    int delay;
-    int latency;
-    int latency_min;
-    int latency_max;
+    longint latency_min;
+    longint latency_max;
+    int latency_count;
 
-    delay = clamp(delay_setting, int'(RsyncDelayMin), int'(RsyncDelayMax));
-    latency_min = 1 << 30;
-    latency_max = -(1 << 30);
+    latency_min = 1 << 40;
+    latency_max = -(1 << 40);
+    latency_count = 0;
     start = stim_index[0] + score_from;
     finish = stim_index[stim_index.size()-1];
     true_positive = 0;
     false_negative = 0;
     false_positive = 0;
     search_back_beats = 0;
-    worst_offset = 0;
     late_beats = 0;
+    paced_beats = 0;
+    settling_beats = 0;
+    worst_offset = 0.0;
 
     foreach (beats[b]) begin
       int best;
@@ -493,32 +669,63 @@ module tb_qrs_detector;
       fiducials[best].matched = 1'b1;
       beats[b].fiducial = best;
       true_positive++;
-      if (!fiducials[best].search_back && !fiducials[best].late) begin
-        latency = int'(fiducials[best].tick - beats[b].tick) + delay_at(fiducials[best].label);
-        latency_min = (latency < latency_min) ? latency : latency_min;
-        latency_max = (latency > latency_max) ? latency : latency_max;
+      search_back_beats += fiducials[best].search_back;
+      late_beats += fiducials[best].late;
+      paced_beats += fiducials[best].pacer;
+      settling_beats += fiducials[best].settling;
+
+      // R-sync latency from the apex at the source, on a grid of 8,192 cycles per tick
+      if (measure_latency && pulsed(fiducials[best])) begin
+        longint rise;
+        longint rise_tick;
+        longint latency;
+        rise = rise_of(fiducials[best]);
+        rise_tick = fiducials[best].tick + longint'(TimingDelay[mains_at(fiducials[best].label)]) +
+            longint'(delay_at(fiducials[best].label)) - 1;
+        if (!strobe_cycle.exists(
+                rise_tick + 1
+            ) || rise_cycle.size() == 0 || strobe_cycle[rise_tick+1] - strobe_cycle[rise_tick] !=
+                longint'(CyclesPerTick)) begin
+          fail($sformatf("R-sync of the beat at %0d outside the real-time spacing", beats[b].tick));
+        end else begin
+          bit seen;
+          seen = 1'b0;
+          foreach (rise_cycle[r]) begin
+            if (rise_cycle[r] == rise) seen = 1'b1;
+          end
+          if (!seen) begin
+            fail($sformatf("no rising edge of rsync_o for the beat at %0d", beats[b].tick));
+          end
+          latency = longint'(CyclesPerTick) * rise_tick + (rise - strobe_cycle[rise_tick])
+                  - beats[b].source;
+          latency_min = (latency < latency_min) ? latency : latency_min;
+          latency_max = (latency > latency_max) ? latency : latency_max;
+          latency_count++;
+          if (latency + TopOffset >= LatencyLimit) begin
+            fail($sformatf(
+                 "R-sync latency %0d cycles for the beat at %0d reaches 50 ms",
+                 latency + TopOffset,
+                 beats[b].tick
+                 ));
+          end
+        end
       end
-      if (fiducials[best].search_back) begin
-        search_back_beats++;
-      end
-      if (fiducials[best].late) begin
-        late_beats++;
-      end
+
       if (check_apex) begin
-        longint offset;
-        offset = fiducials[best].tick - beats[b].apex;
+        real offset;
+        offset = real'(fiducials[best].tick) - real'(beats[b].source) / 8192.0;
         if (offset < 0) begin
           offset = -offset;
         end
-        if (int'(offset) > worst_offset) begin
-          worst_offset = int'(offset);
+        if (offset > worst_offset) begin
+          worst_offset = offset;
         end
-        if (offset > 1) begin
+        if (offset > 1.0) begin
           fail($sformatf(
-               "fiducial %0d is %0d ticks from the apex at %0d",
+               "fiducial %0d is %.2f ticks from the source apex at %.2f",
                fiducials[best].tick,
-               fiducials[best].tick - beats[b].apex,
-               beats[b].apex
+               real'(fiducials[best].tick) - real'(beats[b].source) / 8192.0,
+               real'(beats[b].source) / 8192.0
                ));
         end
       end
@@ -560,12 +767,29 @@ module tb_qrs_detector;
     $display("tb: beats %0d, detected %0d, missed %0d, false %0d, search-back %0d, late %0d",
              true_positive + false_negative, true_positive, false_negative, false_positive,
              search_back_beats, late_beats);
+    $display("tb: paced %0d, settling %0d", paced_beats, settling_beats);
     $display("tb: sensitivity %.2f%%, positive predictivity %.2f%%", sensitivity, predictivity);
     if (check_apex) begin
-      $display("tb: largest fiducial distance from the apex %0d ticks", worst_offset);
+      $display("tb: largest fiducial distance from the source apex %.2f ticks", worst_offset);
     end
-    if (latency_max >= latency_min) begin
-      $display("tb: R-sync %0d to %0d ticks after the annotated R wave", latency_min, latency_max);
+    if (measure_latency) begin
+      if (latency_count == 0) begin
+        fail("no pulsed beat to measure");
+      end else begin
+        $display("tb: R-sync latency over %0d beats: %0d to %0d cycles, spread %0d cycles",
+                 latency_count, latency_min + TopOffset, latency_max + TopOffset,
+                 latency_max - latency_min);
+        $display("tb: R-sync latency from the modulator input %.3f to %.3f ms, spread %.3f ms",
+                 real'(latency_min + TopOffset) / 8192.0, real'(latency_max + TopOffset) / 8192.0,
+                 real'(latency_max - latency_min) / 8192.0);
+        if (latency_max - latency_min > 8192) begin
+          fail($sformatf(
+               "R-sync latency spread %0d cycles exceeds one tick", latency_max - latency_min));
+        end
+      end
+    end
+    if (expect_settling >= 0 && settling_beats != expect_settling) begin
+      fail($sformatf("%0d settling beats, expected %0d", settling_beats, expect_settling));
     end
     if (sensitivity * 10 < min_se) begin
       fail($sformatf("sensitivity %.2f%% below %0.1f%%", sensitivity, min_se / 10.0));
@@ -574,9 +798,10 @@ module tb_qrs_detector;
       fail($sformatf("positive predictivity %.2f%% below %0.1f%%", predictivity, min_ppv / 10.0));
     end
 
-    // Pause expiries: the watermark passes the pause length after the beat
-    pauses_seen = 0;
-    pause_value = clamp(pause_setting, int'(PauseMin), int'(PauseMax));
+    // Pause expiries and learning ends: watermark changes away from a fiducial
+    pauses_seen   = 0;
+    learning_ends = 0;
+    pause_value   = clamp(pause_setting, int'(PauseMin), int'(PauseMax));
     foreach (watermark_value[w]) begin
       bit at_fiducial;
       at_fiducial = 1'b0;
@@ -585,21 +810,25 @@ module tb_qrs_detector;
           at_fiducial = 1'b1;
         end
       end
-      // Expiries after the last beat only mark the end of the record
-      if (!at_fiducial && watermark_value[w] != watermark_label[w] && watermark_value[w] != 0
-          && watermark_value[w] < beats[beats.size()-1].tick) begin
+      if (at_fiducial || watermark_value[w] == 0) begin
+        continue;
+      end
+      if (watermark_value[w] == watermark_label[w] - longint'(TimingDelay[0])) begin
+        learning_ends++;
+        $display("tb: learning ends at tick %0d", watermark_label[w]);
+      end else if (watermark_value[w] < beats[beats.size()-1].tick) begin
+        // Expiries after the last beat only mark the end of the record
         pauses_seen++;
         $display("tb: pause expiry at tick %0d, watermark %0d", watermark_label[w],
                  watermark_value[w]);
       end
     end
-    pause_cursor = 0;
     foreach (pause_after[p]) begin
-      bit found;
-      found = 1'b0;
       foreach (beats[b]) begin
         if (beats[b].tick == pause_after[p] && beats[b].fiducial >= 0) begin
           longint expected;
+          bit found;
+          found = 1'b0;
           expected = fiducials[beats[b].fiducial].tick + pause_value;
           foreach (watermark_value[w]) begin
             if (watermark_value[w] == expected) begin
@@ -615,23 +844,32 @@ module tb_qrs_detector;
           end
         end
       end
-      pause_cursor++;
     end
     if (expect_pauses >= 0 && pauses_seen != expect_pauses) begin
       fail($sformatf("%0d pause expiries, expected %0d", pauses_seen, expect_pauses));
+    end
+    if (expect_learning >= 0 && learning_ends != expect_learning) begin
+      fail($sformatf("%0d learning periods ended, expected %0d", learning_ends, expect_learning));
     end
   endtask
 
   initial begin
     errors = 0;
     drop_pulses = 0;
-    if (!$value$plusargs("outdir=%s", outdir)) outdir = "build_qrs/out/manual";
+    last_strobe = 0;
+    last_label = -1;
+    clear_cycle = -1;
+    running = 1'b0;
+    rsync_seen = 1'b0;
+    watermark_seen = '0;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/out/manual";
     if (!$value$plusargs("gen=%s", spec)) spec = "seconds:30,seed:1";
-    if (!$value$plusargs("delay=%d", delay_setting)) delay_setting = 24;
+    if (!$value$plusargs("delay=%d", delay_setting)) delay_setting = 25;
     if (!$value$plusargs("width=%d", width_setting)) width_setting = 10;
     if (!$value$plusargs("refractory=%d", refractory_setting)) refractory_setting = 200;
     if (!$value$plusargs("pause=%d", pause_setting)) pause_setting = 2000;
     if (!$value$plusargs("enable=%d", enable_setting)) enable_setting = 7;
+    if (!$value$plusargs("polarity=%d", polarity_setting)) polarity_setting = 0;
     if (!$value$plusargs("change_at=%d", change_at)) change_at = -1;
     if (!$value$plusargs("delay_after=%d", delay_after)) delay_after = delay_setting;
     if (!$value$plusargs("width_after=%d", width_after)) width_after = width_setting;
@@ -640,37 +878,63 @@ module tb_qrs_detector;
     end
     if (!$value$plusargs("pause_after=%d", pause_after_change)) pause_after_change = pause_setting;
     if (!$value$plusargs("enable_after=%d", enable_after)) enable_after = enable_setting;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = TickSpacing;
     if (!$value$plusargs("spacing_extra=%d", spacing_extra)) spacing_extra = 0;
     if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = -1;
     if (!$value$plusargs("min_se=%d", min_se)) min_se = 995;
     if (!$value$plusargs("min_ppv=%d", min_ppv)) min_ppv = 995;
     if (!$value$plusargs("expect_pauses=%d", expect_pauses)) expect_pauses = -1;
-    if (!$value$plusargs("score_from=%d", score_from)) score_from = 2500;
+    if (!$value$plusargs("expect_learning=%d", expect_learning)) expect_learning = -1;
+    if (!$value$plusargs("expect_settling=%d", expect_settling)) expect_settling = -1;
+    if (!$value$plusargs("score_from=%d", score_from)) score_from = 2600;
     check_apex = $test$plusargs("check_apex");
     check_kind = $test$plusargs("check_kind");
     use_reset = $test$plusargs("use_reset");
+    measure_latency = $test$plusargs("measure_latency");
+    if (spacing < int'(TickSpacing)) begin
+      $display("TEST FAILED: tick spacing %0d below %0d", spacing, TickSpacing);
+      $finish;
+    end
 
     rst_n = 1'b0;
     clear = 1'b0;
+    timing_valid = 1'b0;
+    timing = '0;
+    timing_mains_60 = 1'b0;
     tick_valid = 1'b0;
     tick = '0;
     usable = '0;
-    blank = 1'b0;
+    blank_valid = 1'b0;
+    blank = '0;
     lead_enable = NumLeads'(enable_setting);
+    polarity_mode = (2 * NumLeads)'(polarity_setting);
     rsync_delay = 6'(delay_setting);
     rsync_width = 8'(width_setting);
     refractory = 12'(refractory_setting);
     pause = 12'(pause_setting);
 
     load_record();
-    write_settings();
+    write_settings(1'b0);
+
+    // Space the ticks around each expected R-sync rise as in real time
+    if (measure_latency) begin
+      foreach (beats[b]) begin
+        longint rise_tick;
+        rise_tick = beats[b].tick + longint'(TimingDelay[0]) + longint'(delay_at(beats[b].tick)) -
+            1;
+        for (longint index = rise_tick - 4; index <= rise_tick + 6; index++) begin
+          slow_tick[index] = 1'b1;
+        end
+      end
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    $display("tb: driving ticks %0d to %0d cycles apart", TickSpacing, TickSpacing + spacing_extra);
+    $display("tb: driving ticks %0d to %0d cycles apart", spacing, spacing + spacing_extra);
     run_record();
     write_results();
+    write_settings(1'b1);
     check_rules();
     score();
 
