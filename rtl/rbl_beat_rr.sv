@@ -22,46 +22,44 @@ module rbl_beat_rr
   typedef logic [RrWidth-1:0] rr_t;
   typedef logic [SumWidth-1:0] sum_t;
 
-  logic previous_valid_q;
-  tick_t previous_tick_q;
-  logic filled_q;
-  rr_t [Depth-1:0] history_q;
-  sum_t sum_q;
+  typedef struct packed {
+    logic previous_valid;
+    tick_t previous_tick;
+    logic filled;
+    rr_t [Depth-1:0] history;
+    sum_t total;
+  } state_t;
+
+  state_t state_q;
   tick_t difference;
   rr_t interval;
   sum_t sum_next;
 
   // Measure the interval to the previous fiducial
-  assign difference = tick_i - previous_tick_q;
+  assign difference = tick_i - state_q.previous_tick;
   assign interval = (difference > tick_t'(RrMax)) ? rr_t'(RrMax) : rr_t'(difference);
 
   // Fill the whole history with the first interval
-  assign sum_next = filled_q ? sum_q - sum_t'(history_q[Depth-1]) + sum_t'(interval)
-                             : sum_t'(interval) << Shift;
+  assign sum_next = state_q.filled
+                  ? state_q.total - sum_t'(state_q.history[Depth-1]) + sum_t'(interval)
+                  : sum_t'(interval) << Shift;
 
-  assign pre_rr_o = previous_valid_q ? interval : '0;
-  assign average_o = previous_valid_q ? rr_t'(sum_next >> Shift) : '0;
+  assign pre_rr_o = state_q.previous_valid ? interval : '0;
+  assign average_o = state_q.previous_valid ? rr_t'(sum_next >> Shift) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      previous_valid_q <= 1'b0;
-      previous_tick_q <= '0;
-      filled_q <= 1'b0;
-      history_q <= '0;
-      sum_q <= '0;
+      state_q <= '0;
     end else if (clear_i) begin
-      previous_valid_q <= 1'b0;
-      previous_tick_q <= '0;
-      filled_q <= 1'b0;
-      history_q <= '0;
-      sum_q <= '0;
+      state_q <= '0;
     end else if (event_i) begin
-      previous_valid_q <= 1'b1;
-      previous_tick_q  <= tick_i;
-      if (previous_valid_q) begin
-        filled_q <= 1'b1;
-        sum_q <= sum_next;
-        history_q <= filled_q ? {history_q[Depth-2:0], interval} : {Depth{interval}};
+      state_q.previous_valid <= 1'b1;
+      state_q.previous_tick  <= tick_i;
+      if (state_q.previous_valid) begin
+        state_q.filled <= 1'b1;
+        state_q.total <= sum_next;
+        state_q.history <= state_q.filled ? {state_q.history[Depth-2:0], interval}
+                                          : {Depth{interval}};
       end
     end
   end
@@ -80,13 +78,13 @@ module rbl_beat_rr
 
   a_ticks_increase :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    event_i && previous_valid_q |-> tick_i > previous_tick_q);
+    event_i && state_q.previous_valid |-> tick_i > state_q.previous_tick);
 
   a_sum_matches :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    filled_q |-> sum_q == sum_t'(history_q[0]) + sum_t'(history_q[1]) + sum_t'(history_q[2])
-      + sum_t'(history_q[3]) + sum_t'(history_q[4]) + sum_t'(history_q[5])
-      + sum_t'(history_q[6]) + sum_t'(history_q[7]));
+    state_q.filled |-> state_q.total == sum_t'(state_q.history[0]) + sum_t'(state_q.history[1])
+      + sum_t'(state_q.history[2]) + sum_t'(state_q.history[3]) + sum_t'(state_q.history[4])
+      + sum_t'(state_q.history[5]) + sum_t'(state_q.history[6]) + sum_t'(state_q.history[7]));
 `endif
 
 endmodule

@@ -53,14 +53,11 @@ module rbl_beat_tracker
   localparam int unsigned WindowLast = 255;
   localparam int unsigned SweepWidth = 9;
   localparam int unsigned CountWidth = $clog2(Slots + 1);
-  localparam int unsigned OrderWidth = $clog2(Slots);
-  localparam int unsigned CoefLsb = BeatSampleWidth;
 
   typedef logic [HistoryAddrWidth-1:0] addr_t;
   typedef logic [RelWidth-1:0] rel_t;
   typedef logic signed [PositionWidth-1:0] position_t;
   typedef logic [RrWidth-1:0] rr_t;
-  typedef logic signed [CoefWidth-1:0] coef_t;
   typedef logic [2:0] level_t;
 
   typedef enum logic [2:0] {
@@ -74,42 +71,52 @@ module rbl_beat_tracker
     PhaseFinish
   } phase_e;
 
-  // Slot state
-  logic [Slots-1:0] occupied_q;
-  logic [Slots-1:0] fresh_q;
-  fiducial_t [Slots-1:0] fiducial_q;
-  logic [Slots-1:0][7:0] pre_q;
-  logic [Slots-1:0][11:0] pause_q;
-  logic [Slots-1:0] bank_q;
-  logic [Slots-1:0] model_valid_q;
-  rr_t [Slots-1:0] pre_rr_q;
-  rr_t [Slots-1:0] average_rr_q;
-  rr_t [Slots-1:0] post_rr_q;
-  logic [Slots-1:0] post_rr_done_q;
-  logic [Slots-1:0] post_rr_now_q;
-  logic [Slots-1:0] pause_flag_q;
-  logic [Slots-1:0] window_done_q;
-  logic [Slots-1:0] verdict_done_q;
-  verdict_t [Slots-1:0] verdict_q;
-  rel_t [Slots-1:0] rel_q;
-  addr_t [Slots-1:0] start_addr;
+  // Tick work state besides the phase
+  typedef struct packed {
+    tick_t tick;
+    tick_t watermark;
+    logic pending;
+    fiducial_t pending_fiducial;
+    fiducial_t take_fiducial;
+    slot_t new_slot;
+    logic new_valid;
+    logic [2:0] gather_item;
+    logic [1:0] gather_lead;
+    level_t gather_levels;
+    logic [SweepWidth-1:0] sweep_position;
+    logic [1:0] sweep_lead;
+  } work_t;
 
-  // Age order of occupied slots, oldest first
-  slot_t [Slots-1:0] order_q;
-  logic [CountWidth-1:0] count_q;
-
-  // Tick work
   phase_e phase_q;
-  tick_t work_tick_q;
-  tick_t watermark_q;
-  logic fiducial_pending_q;
-  fiducial_t fiducial_pending_data_q;
   logic take_q;
-  fiducial_t take_fiducial_q;
+  work_t work_q;
+
+  // Slot state
+  logic [Slots-1:0] occupied;
+  logic [Slots-1:0] fresh;
+  fiducial_t [Slots-1:0] fiducial;
+  logic [Slots-1:0][7:0] pre;
+  logic [Slots-1:0][11:0] pause;
+  logic [Slots-1:0] bank;
+  logic [Slots-1:0] model_valid;
+  rr_t [Slots-1:0] pre_rr;
+  rr_t [Slots-1:0] average_rr;
+  verdict_t [Slots-1:0] verdict;
+  rel_t [Slots-1:0] rel;
+  addr_t [Slots-1:0] start_addr;
+  slot_t [Slots-1:0] order;
+  logic [CountWidth-1:0] slot_count;
   logic free_found;
   slot_t free_slot;
-  slot_t new_slot_q;
-  logic new_valid_q;
+  logic alloc_strobe;
+  logic release_now;
+  slot_t release_slot;
+
+  // Post-RR per slot
+  rr_t [Slots-1:0] post_rr;
+  logic [Slots-1:0] post_rr_done;
+  logic [Slots-1:0] post_rr_now;
+  logic [Slots-1:0] pause_flag;
 
   // RR of the fiducial taken in this tick
   logic rr_event;
@@ -117,13 +124,8 @@ module rbl_beat_tracker
   rr_t average_new;
 
   // Gather and sweep
-  logic [2:0] gather_item_q;
-  logic [1:0] gather_lead_q;
-  level_t gather_levels_q;
   logic gather_needed;
   logic [6:0] gather_back;
-  logic [SweepWidth-1:0] sweep_position_q;
-  logic [1:0] sweep_lead_q;
   logic [SweepWidth-1:0] sweep_last;
   addr_t sweep_addr;
   level_t sweep_level;
@@ -143,7 +145,6 @@ module rbl_beat_tracker
   logic acc_detail_use;
   level_t acc_level;
   logic [SquareWidth-1:0] acc_square;
-  coef_t read_coef;
 
   // Window statistics per slot
   quality_t [Slots-1:0][NumLeads-1:0] quality;
@@ -153,60 +154,11 @@ module rbl_beat_tracker
   logic [Slots-1:0] start_slot;
 
   // Descriptor walk
-  logic [OrderWidth-1:0] walk_order_q;
-  feature_index_t walk_index_q;
-  slot_t walk_slot;
-  logic walk_due;
   logic walk_read;
-  logic walk_advance;
-  logic walk_last;
-  logic walk_skip;
-  logic [FeatureIndexWidth:0] walk_count;
-  logic walk_static;
-  logic select_due;
-  logic select_read;
-  feature_t walk_value;
-  addr_t walk_addr;
   logic [1:0] walk_lead;
-  logic stage_valid_q;
-  logic stage_read_q;
-  slot_t stage_slot_q;
-  feature_index_t stage_index_q;
-  feature_t stage_value_q;
-
-  // Outputs
-  logic alloc_strobe;
-  alloc_t alloc_hold_q;
-  logic post_valid_q;
-  post_t post_q;
-  logic beat_valid_q;
-  beat_t beat_q;
-  logic [31:0] beat_count_q;
-  logic [15:0] overflow_count_q;
-  logic overflow_q;
-  logic release_now;
-  slot_t release_slot;
-
-  // Clamp a register value into a range
-  function automatic logic [11:0] clamp(logic [11:0] value, logic [11:0] low, logic [11:0] high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
-  endfunction
-
-  // Difference of two ticks limited to the RR range
-  function automatic rr_t rr_between(tick_t later, tick_t earlier);
-    tick_t difference;
-    difference = later - earlier;
-    return (difference > tick_t'(RrMax)) ? rr_t'(RrMax) : rr_t'(difference);
-  endfunction
-
-  // Ticks from window start to the work tick, saturated
-  function automatic rel_t rel_of(tick_t work, tick_t fiducial, logic [7:0] pre);
-    tick_t since;
-    since = work - fiducial + tick_t'(pre);
-    return (since > tick_t'({RelWidth{1'b1}})) ? '1 : rel_t'(since);
-  endfunction
+  addr_t walk_addr;
+  logic walk_done;
+  logic walk_busy;
 
   // Finality delay of a detail level
   function automatic logic [6:0] detail_delay(level_t level);
@@ -230,29 +182,6 @@ module rbl_beat_tracker
     return count;
   endfunction
 
-  // Saturate a signed coefficient to a feature
-  function automatic feature_t saturate(coef_t value);
-    if (value > coef_t'(32767)) return feature_t'(32767);
-    if (value < coef_t'(-32768)) return feature_t'(-32768);
-    return feature_t'(value);
-  endfunction
-
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_start
-    assign start_addr[slot] = fiducial_q[slot].tick[HistoryAddrWidth-1:0] - addr_t'(pre_q[slot]);
-  end
-
-  // Find the lowest free slot
-  always_comb begin
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (!occupied_q[slot]) begin
-        free_found = 1'b1;
-        free_slot  = slot_t'(slot);
-      end
-    end
-  end
-
   // RR history
   assign rr_event = (phase_q == PhaseAllocate) && take_q;
 
@@ -264,34 +193,102 @@ module rbl_beat_tracker
       .rst_ni   (rst_ni),
       .clear_i  (clear_i),
       .event_i  (rr_event),
-      .tick_i   (take_fiducial_q.tick),
+      .tick_i   (work_q.take_fiducial.tick),
       .pre_rr_o (pre_rr_new),
       .average_o(average_new)
   );
 
-  // Release the oldest complete beat while no tick work runs
-  assign release_slot = order_q[0];
-  assign release_now = (phase_q == PhaseIdle) && (count_q != '0)
-                     && verdict_done_q[release_slot] && window_done_q[release_slot]
-                     && post_rr_done_q[release_slot];
-
   assign alloc_strobe = (phase_q == PhaseAllocate) && take_q && free_found;
 
+  // Slot allocation and release
+  rbl_beat_slots #(
+      .Slots   (Slots),
+      .RrWidth (RrWidth),
+      .RelWidth(RelWidth)
+  ) u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .pre_fiducial_i     (pre_fiducial_i),
+      .pause_i            (pause_i),
+      .alloc_bank_i       (alloc_bank_i),
+      .alloc_model_valid_i(alloc_model_valid_i),
+      .setup_i            (phase_q == PhaseSetup),
+      .alloc_i            (alloc_strobe),
+      .finish_i           ((phase_q == PhaseFinish) && !walk_busy),
+      .idle_i             (phase_q == PhaseIdle),
+      .work_tick_i        (work_q.tick),
+      .fiducial_i         (work_q.take_fiducial),
+      .pre_rr_i           (pre_rr_new),
+      .average_rr_i       (average_new),
+      .post_rr_done_i     (post_rr_done),
+      .verdict_valid_i    (verdict_valid_i),
+      .verdict_i          (verdict_i),
+      .free_found_o       (free_found),
+      .free_slot_o        (free_slot),
+      .alloc_o            (alloc_o),
+      .release_o          (release_now),
+      .release_slot_o     (release_slot),
+      .occupied_o         (occupied),
+      .fresh_o            (fresh),
+      .fiducial_o         (fiducial),
+      .pre_o              (pre),
+      .pause_o            (pause),
+      .bank_o             (bank),
+      .model_valid_o      (model_valid),
+      .pre_rr_o           (pre_rr),
+      .average_rr_o       (average_rr),
+      .verdict_o          (verdict),
+      .rel_o              (rel),
+      .start_addr_o       (start_addr),
+      .order_o            (order),
+      .count_o            (slot_count),
+      .bank_busy_o        (bank_busy_o)
+  );
+
+  assign alloc_valid_o = alloc_strobe;
+
+  // Post-RR and pause per slot
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_post_rr
+    rbl_beat_post_rr #(
+        .RrWidth(RrWidth),
+        .RrMax  (RrMax)
+    ) u_post_rr (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .setup_i        (phase_q == PhaseSetup),
+        .resolve_i      (rr_event),
+        .start_i        (start_slot[slot]),
+        .finish_i       ((phase_q == PhaseFinish) && !walk_busy),
+        .occupied_i     (occupied[slot]),
+        .fiducial_tick_i(fiducial[slot].tick),
+        .pause_i        (pause[slot]),
+        .watermark_i    (work_q.watermark),
+        .next_tick_i    (work_q.take_fiducial.tick),
+        .post_rr_o      (post_rr[slot]),
+        .done_o         (post_rr_done[slot]),
+        .now_o          (post_rr_now[slot]),
+        .pause_o        (pause_flag[slot])
+    );
+  end
+
   // Gather reads: the sample of the tick and every detail final at it
-  assign gather_needed = |(occupied_q & ~fresh_q);
-  assign gather_back = (gather_item_q == '0) ? '0 : detail_delay(gather_item_q);
+  assign gather_needed = |(occupied & ~fresh);
+  assign gather_back = (work_q.gather_item == '0) ? '0 : detail_delay(work_q.gather_item);
 
   // Sweep reads: the part of a new window that is already written
-  assign sweep_last = (rel_q[new_slot_q] > rel_t'(WindowLast)) ? SweepWidth'(WindowLast)
-                                                                : SweepWidth'(rel_q[new_slot_q]);
-  assign sweep_addr = start_addr[new_slot_q] + addr_t'(sweep_position_q);
+  assign sweep_last = (rel[work_q.new_slot] > rel_t'(WindowLast))
+                    ? SweepWidth'(WindowLast) : SweepWidth'(rel[work_q.new_slot]);
+  assign sweep_addr = start_addr[work_q.new_slot] + addr_t'(work_q.sweep_position);
   always_comb begin
     level_t zeros;
-    zeros = trailing_zeros(start_addr[new_slot_q][Levels-1:0] + sweep_position_q[Levels-1:0]);
+    zeros =
+        trailing_zeros(start_addr[work_q.new_slot][Levels-1:0] + work_q.sweep_position[Levels-1:0]);
     sweep_level = zeros + 1'b1;
     sweep_detail = (zeros < level_t'(Levels))
-                 && ((RelWidth'(sweep_position_q) + RelWidth'(detail_delay(sweep_level))) <=
-        rel_q[new_slot_q]);
+                 && ((RelWidth'(work_q.sweep_position) + RelWidth'(detail_delay(sweep_level))) <=
+        rel[work_q.new_slot]);
   end
 
   // Request history reads
@@ -302,12 +299,12 @@ module rbl_beat_tracker
     unique case (phase_q)
       PhaseGather: begin
         read_req_o  = gather_needed;
-        read_lead_o = gather_lead_q;
-        read_addr_o = work_tick_q[HistoryAddrWidth-1:0] - addr_t'(gather_back);
+        read_lead_o = work_q.gather_lead;
+        read_addr_o = work_q.tick[HistoryAddrWidth-1:0] - addr_t'(gather_back);
       end
       PhaseSweep: begin
-        read_req_o  = new_valid_q;
-        read_lead_o = sweep_lead_q;
+        read_req_o  = work_q.new_valid;
+        read_lead_o = work_q.sweep_lead;
         read_addr_o = sweep_addr;
       end
       PhaseWalk: begin
@@ -319,288 +316,92 @@ module rbl_beat_tracker
     endcase
   end
 
-  // Walk the descriptors, one entry per cycle
-  assign walk_slot = order_q[walk_order_q];
-  assign walk_count = feature_count_i[bank_q[walk_slot]];
-  assign walk_skip = !model_valid_q[walk_slot] || (walk_count == '0);
-  assign walk_last = ((FeatureIndexWidth + 1)'(walk_index_q) + 1'b1 >= walk_count) || walk_skip;
-  assign desc_bank_o = bank_q[walk_slot];
-  assign desc_index_o = walk_index_q;
-
-  rbl_feature_select #(
-      .Levels       (Levels),
-      .EnergyWidth  (EnergyWidth),
-      .RelWidth     (RelWidth),
-      .RrWidth      (RrWidth),
-      .PositionWidth(PositionWidth)
-  ) u_select (
-      .desc_i       (desc_i),
-      .fresh_i      (fresh_q[walk_slot]),
-      .rel_i        (rel_q[walk_slot]),
-      .start_addr_i (start_addr[walk_slot]),
-      .pre_i        (pre_q[walk_slot]),
-      .post_rr_now_i(post_rr_now_q[walk_slot]),
-      .pre_rr_i     (pre_rr_q[walk_slot]),
-      .average_rr_i (average_rr_q[walk_slot]),
-      .post_rr_i    (post_rr_q[walk_slot]),
-      .energy_i     (energy[walk_slot]),
-      .amplitude_i  (amplitude[walk_slot]),
-      .width_i      (width[walk_slot]),
-      .due_o        (select_due),
-      .read_o       (select_read),
-      .static_o     (walk_static),
-      .lead_o       (walk_lead),
-      .addr_o       (walk_addr),
-      .value_o      (walk_value)
-  );
-
-  assign walk_due = select_due && !walk_skip && (phase_q == PhaseWalk);
-  assign walk_read = select_read && walk_due;
-
-  assign walk_advance = (phase_q == PhaseWalk) && (!walk_read || read_gnt_i);
-
   // Tick work sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PhaseIdle;
-      work_tick_q <= '0;
-      watermark_q <= '0;
-      fiducial_pending_q <= 1'b0;
-      fiducial_pending_data_q <= '0;
-      take_q <= 1'b0;
-      take_fiducial_q <= '0;
-      new_slot_q <= '0;
-      new_valid_q <= 1'b0;
-      gather_item_q <= '0;
-      gather_lead_q <= '0;
-      gather_levels_q <= '0;
-      sweep_position_q <= '0;
-      sweep_lead_q <= '0;
-      walk_order_q <= '0;
-      walk_index_q <= '0;
+      take_q  <= 1'b0;
+      work_q  <= '0;
     end else if (clear_i) begin
       phase_q <= PhaseIdle;
-      work_tick_q <= '0;
-      watermark_q <= '0;
-      fiducial_pending_q <= 1'b0;
-      fiducial_pending_data_q <= '0;
-      take_q <= 1'b0;
-      take_fiducial_q <= '0;
-      new_slot_q <= '0;
-      new_valid_q <= 1'b0;
-      gather_item_q <= '0;
-      gather_lead_q <= '0;
-      gather_levels_q <= '0;
-      sweep_position_q <= '0;
-      sweep_lead_q <= '0;
-      walk_order_q <= '0;
-      walk_index_q <= '0;
+      take_q  <= 1'b0;
+      work_q  <= '0;
     end else begin
       // Hold a fiducial until the next tick work
       if (fiducial_valid_i && !((phase_q == PhaseIdle) && lift_done_valid_i)) begin
-        fiducial_pending_q <= 1'b1;
-        fiducial_pending_data_q <= fiducial_i;
+        work_q.pending <= 1'b1;
+        work_q.pending_fiducial <= fiducial_i;
       end
 
       unique case (phase_q)
         PhaseIdle: begin
           if (lift_done_valid_i) begin
             phase_q <= PhaseSetup;
-            work_tick_q <= lift_done_tick_i;
-            watermark_q <= watermark_i;
-            take_q <= fiducial_pending_q | fiducial_valid_i;
-            take_fiducial_q <= fiducial_valid_i ? fiducial_i : fiducial_pending_data_q;
-            fiducial_pending_q <= 1'b0;
-            gather_levels_q <= trailing_zeros(lift_done_tick_i[Levels-1:0] + 5'd2);
+            work_q.tick <= lift_done_tick_i;
+            work_q.watermark <= watermark_i;
+            take_q <= work_q.pending | fiducial_valid_i;
+            work_q.take_fiducial <= fiducial_valid_i ? fiducial_i : work_q.pending_fiducial;
+            work_q.pending <= 1'b0;
+            work_q.gather_levels <= trailing_zeros(lift_done_tick_i[Levels-1:0] + 5'd2);
           end
         end
         PhaseSetup: phase_q <= PhaseAllocate;
         PhaseAllocate: begin
           phase_q <= PhaseGather;
-          new_valid_q <= alloc_strobe;
-          new_slot_q <= free_slot;
-          gather_item_q <= '0;
-          gather_lead_q <= '0;
+          work_q.new_valid <= alloc_strobe;
+          work_q.new_slot <= free_slot;
+          work_q.gather_item <= '0;
+          work_q.gather_lead <= '0;
         end
         PhaseGather: begin
           if (!gather_needed || read_gnt_i) begin
-            if (gather_lead_q == 2'(NumLeads - 1) || !gather_needed) begin
-              gather_lead_q <= '0;
-              if (gather_item_q == 3'(gather_levels_q) || !gather_needed) begin
+            if (work_q.gather_lead == 2'(NumLeads - 1) || !gather_needed) begin
+              work_q.gather_lead <= '0;
+              if (work_q.gather_item == 3'(work_q.gather_levels) || !gather_needed) begin
                 phase_q <= PhaseSweep;
-                sweep_position_q <= '0;
-                sweep_lead_q <= '0;
+                work_q.sweep_position <= '0;
+                work_q.sweep_lead <= '0;
               end else begin
-                gather_item_q <= gather_item_q + 1'b1;
+                work_q.gather_item <= work_q.gather_item + 1'b1;
               end
             end else begin
-              gather_lead_q <= gather_lead_q + 1'b1;
+              work_q.gather_lead <= work_q.gather_lead + 1'b1;
             end
           end
         end
         PhaseSweep: begin
-          if (!new_valid_q || read_gnt_i) begin
-            if (sweep_lead_q == 2'(NumLeads - 1) || !new_valid_q) begin
-              sweep_lead_q <= '0;
-              if (sweep_position_q == sweep_last || !new_valid_q) begin
+          if (!work_q.new_valid || read_gnt_i) begin
+            if (work_q.sweep_lead == 2'(NumLeads - 1) || !work_q.new_valid) begin
+              work_q.sweep_lead <= '0;
+              if (work_q.sweep_position == sweep_last || !work_q.new_valid) begin
                 phase_q <= PhaseDrain;
               end else begin
-                sweep_position_q <= sweep_position_q + 1'b1;
+                work_q.sweep_position <= work_q.sweep_position + 1'b1;
               end
             end else begin
-              sweep_lead_q <= sweep_lead_q + 1'b1;
+              work_q.sweep_lead <= work_q.sweep_lead + 1'b1;
             end
           end
         end
         PhaseDrain: begin
           if (!stream_busy) begin
-            walk_order_q <= '0;
-            walk_index_q <= '0;
-            phase_q <= (count_q == '0) ? PhaseFinish : PhaseWalk;
+            phase_q <= (slot_count == '0) ? PhaseFinish : PhaseWalk;
           end
         end
         PhaseWalk: begin
-          if (walk_advance) begin
-            if (walk_last) begin
-              walk_index_q <= '0;
-              if (32'(walk_order_q) == 32'(count_q) - 1) begin
-                phase_q <= PhaseFinish;
-              end else begin
-                walk_order_q <= walk_order_q + 1'b1;
-              end
-            end else begin
-              walk_index_q <= walk_index_q + 1'b1;
-            end
+          if (walk_done) begin
+            phase_q <= PhaseFinish;
           end
         end
         PhaseFinish: begin
-          if (!stage_valid_q) begin
+          if (!walk_busy) begin
             phase_q <= PhaseIdle;
-            new_valid_q <= 1'b0;
+            work_q.new_valid <= 1'b0;
             take_q <= 1'b0;
           end
         end
         default: phase_q <= PhaseIdle;
       endcase
-    end
-  end
-
-  // Slot state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occupied_q <= '0;
-      fresh_q <= '0;
-      fiducial_q <= '0;
-      pre_q <= '0;
-      pause_q <= '0;
-      bank_q <= '0;
-      model_valid_q <= '0;
-      pre_rr_q <= '0;
-      average_rr_q <= '0;
-      post_rr_q <= '0;
-      post_rr_done_q <= '0;
-      post_rr_now_q <= '0;
-      pause_flag_q <= '0;
-      window_done_q <= '0;
-      verdict_done_q <= '0;
-      verdict_q <= '0;
-      rel_q <= '0;
-      order_q <= '0;
-      count_q <= '0;
-    end else if (clear_i) begin
-      occupied_q <= '0;
-      fresh_q <= '0;
-      fiducial_q <= '0;
-      pre_q <= '0;
-      pause_q <= '0;
-      bank_q <= '0;
-      model_valid_q <= '0;
-      pre_rr_q <= '0;
-      average_rr_q <= '0;
-      post_rr_q <= '0;
-      post_rr_done_q <= '0;
-      post_rr_now_q <= '0;
-      pause_flag_q <= '0;
-      window_done_q <= '0;
-      verdict_done_q <= '0;
-      verdict_q <= '0;
-      rel_q <= '0;
-      order_q <= '0;
-      count_q <= '0;
-    end else begin
-      // Accept every verdict
-      if (verdict_valid_i) begin
-        verdict_done_q[verdict_i.slot] <= 1'b1;
-        verdict_q[verdict_i.slot] <= verdict_i;
-      end
-
-      for (int slot = 0; slot < Slots; slot++) begin
-        // Age the windows and time out post-RR
-        if (phase_q == PhaseSetup) begin
-          rel_q[slot] <= rel_of(work_tick_q, fiducial_q[slot].tick, pre_q[slot]);
-          if (occupied_q[slot] && !post_rr_done_q[slot]
-              && (watermark_q >= fiducial_q[slot].tick + tick_t'(pause_q[slot]))) begin
-            post_rr_q[slot] <= rr_t'(pause_q[slot]);
-            post_rr_done_q[slot] <= 1'b1;
-            post_rr_now_q[slot] <= 1'b1;
-            pause_flag_q[slot] <= 1'b1;
-          end
-        end
-
-        // Resolve a pending post-RR with the next fiducial
-        if ((phase_q == PhaseAllocate) && take_q && occupied_q[slot] && !post_rr_done_q[slot]) begin
-          post_rr_q[slot] <= rr_between(take_fiducial_q.tick, fiducial_q[slot].tick);
-          post_rr_done_q[slot] <= 1'b1;
-          post_rr_now_q[slot] <= 1'b1;
-        end
-
-        // Allocate
-        if (alloc_strobe && (free_slot == slot_t'(slot))) begin
-          occupied_q[slot] <= 1'b1;
-          fresh_q[slot] <= 1'b1;
-          fiducial_q[slot] <= take_fiducial_q;
-          pre_q[slot] <= 8'(clamp(12'(pre_fiducial_i), 12'(PreFiducialMin), 12'(PreFiducialMax)));
-          pause_q[slot] <= clamp(pause_i, 12'(PauseMin), 12'(PauseMax));
-          bank_q[slot] <= alloc_bank_i;
-          model_valid_q[slot] <= alloc_model_valid_i;
-          pre_rr_q[slot] <= pre_rr_new;
-          average_rr_q[slot] <= average_new;
-          post_rr_q[slot] <= '0;
-          post_rr_done_q[slot] <= 1'b0;
-          post_rr_now_q[slot] <= 1'b0;
-          pause_flag_q[slot] <= 1'b0;
-          window_done_q[slot] <= 1'b0;
-          verdict_done_q[slot] <= 1'b0;
-          rel_q[slot] <= rel_of(
-              work_tick_q,
-              take_fiducial_q.tick,
-              8'(clamp(
-                  12'(pre_fiducial_i), 12'(PreFiducialMin), 12'(PreFiducialMax)))
-          );
-        end
-
-        // Close the work
-        if ((phase_q == PhaseFinish) && !stage_valid_q) begin
-          fresh_q[slot] <= 1'b0;
-          post_rr_now_q[slot] <= 1'b0;
-          if (occupied_q[slot] && (rel_q[slot] >= rel_t'(WindowLast))) begin
-            window_done_q[slot] <= 1'b1;
-          end
-        end
-      end
-
-      // Free the oldest slot with its record
-      if (release_now) begin
-        occupied_q[release_slot] <= 1'b0;
-        verdict_done_q[release_slot] <= 1'b0;
-        for (int index = 0; index < Slots - 1; index++) begin
-          order_q[index] <= order_q[index+1];
-        end
-        count_q <= count_q - 1'b1;
-      end else if (alloc_strobe) begin
-        order_q[count_q] <= free_slot;
-        count_q <= count_q + 1'b1;
-      end
     end
   end
 
@@ -620,17 +421,17 @@ module rbl_beat_tracker
       .clear_i         (clear_i),
       .gather_i        (gather_grant),
       .sweep_i         (sweep_grant),
-      .lead_i          (gather_grant ? gather_lead_q : sweep_lead_q),
-      .gather_item_i   (gather_item_q),
+      .lead_i          (gather_grant ? work_q.gather_lead : work_q.sweep_lead),
+      .gather_item_i   (work_q.gather_item),
       .gather_back_i   (gather_back),
       .sweep_detail_i  (sweep_detail),
       .sweep_level_i   (sweep_level),
-      .sweep_position_i(sweep_position_q),
+      .sweep_position_i(work_q.sweep_position),
       .read_data_i     (read_data_i),
-      .occupied_i      (occupied_q),
-      .fresh_i         (fresh_q),
-      .rel_i           (rel_q),
-      .new_slot_i      (new_slot_q),
+      .occupied_i      (occupied),
+      .fresh_i         (fresh),
+      .rel_i           (rel),
+      .new_slot_i      (work_q.new_slot),
       .busy_o          (stream_busy),
       .valid_o         (acc_valid),
       .enable_o        (acc_enable),
@@ -657,7 +458,7 @@ module rbl_beat_tracker
         .rst_ni         (rst_ni),
         .clear_i        (clear_i),
         .start_i        (start_slot[slot]),
-        .pre_i          (pre_q[slot]),
+        .pre_i          (pre[slot]),
         .in_valid_i     (acc_valid && acc_enable[slot]),
         .in_lead_i      (acc_lead),
         .in_position_i  (acc_position[slot]),
@@ -674,120 +475,74 @@ module rbl_beat_tracker
     );
   end
 
-  // Post pipeline: the read data of a coefficient arrives in the stage cycle
-  assign read_coef = coef_t'(read_data_i[CoefLsb+:CoefWidth]);
+  // Feature posts
+  rbl_beat_walk #(
+      .Slots        (Slots),
+      .Features     (Features),
+      .Levels       (Levels),
+      .EnergyWidth  (EnergyWidth),
+      .RelWidth     (RelWidth),
+      .RrWidth      (RrWidth),
+      .PositionWidth(PositionWidth)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .start_i        ((phase_q == PhaseDrain) && !stream_busy),
+      .active_i       (phase_q == PhaseWalk),
+      .order_i        (order),
+      .count_i        (slot_count),
+      .bank_i         (bank),
+      .model_valid_i  (model_valid),
+      .fresh_i        (fresh),
+      .rel_i          (rel),
+      .start_addr_i   (start_addr),
+      .pre_i          (pre),
+      .post_rr_now_i  (post_rr_now),
+      .pre_rr_i       (pre_rr),
+      .average_rr_i   (average_rr),
+      .post_rr_i      (post_rr),
+      .energy_i       (energy),
+      .amplitude_i    (amplitude),
+      .width_i        (width),
+      .desc_bank_o    (desc_bank_o),
+      .desc_index_o   (desc_index_o),
+      .desc_i         (desc_i),
+      .feature_count_i(feature_count_i),
+      .read_o         (walk_read),
+      .read_lead_o    (walk_lead),
+      .read_addr_o    (walk_addr),
+      .read_gnt_i     (read_gnt_i),
+      .read_coef_i    (read_data_i[BeatSampleWidth+:CoefWidth]),
+      .done_o         (walk_done),
+      .busy_o         (walk_busy),
+      .post_valid_o   (post_valid_o),
+      .post_o         (post_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_read_q <= 1'b0;
-      stage_slot_q <= '0;
-      stage_index_q <= '0;
-      stage_value_q <= '0;
-      post_valid_q <= 1'b0;
-      post_q <= '0;
-    end else if (clear_i) begin
-      stage_valid_q <= 1'b0;
-      stage_read_q <= 1'b0;
-      post_valid_q <= 1'b0;
-      post_q <= '0;
-    end else begin
-      stage_valid_q <= walk_due && walk_advance;
-      if (walk_due && walk_advance) begin
-        stage_read_q  <= walk_read;
-        stage_slot_q  <= walk_slot;
-        stage_index_q <= walk_index_q;
-        stage_value_q <= walk_value;
-      end
-      post_valid_q <= stage_valid_q;
-      if (stage_valid_q) begin
-        post_q.slot <= stage_slot_q;
-        post_q.feature <= stage_index_q;
-        post_q.value <= stage_read_q ? saturate(read_coef) : stage_value_q;
-      end
-    end
-  end
-
-  // Hold the allocation message between strobes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_hold_q <= '0;
-    end else if (clear_i) begin
-      alloc_hold_q <= '0;
-    end else if (alloc_strobe) begin
-      alloc_hold_q <= alloc_o;
-    end
-  end
-
-  assign alloc_valid_o = alloc_strobe;
-  always_comb begin
-    alloc_o = alloc_hold_q;
-    if (alloc_strobe) begin
-      alloc_o.slot = free_slot;
-      alloc_o.bank = alloc_bank_i;
-      alloc_o.model_valid = alloc_model_valid_i;
-    end
-  end
-
-  // Send beat records and count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-      beat_q <= '0;
-      beat_count_q <= '0;
-      overflow_count_q <= '0;
-      overflow_q <= 1'b0;
-    end else if (clear_i) begin
-      beat_valid_q <= 1'b0;
-      beat_q <= '0;
-      beat_count_q <= '0;
-      overflow_count_q <= '0;
-      overflow_q <= 1'b0;
-    end else begin
-      beat_valid_q <= release_now;
-      if (release_now) begin
-        beat_q.tick <= fiducial_q[release_slot].tick;
-        beat_q.class_id <= verdict_q[release_slot].class_id;
-        beat_q.score <= verdict_q[release_slot].score;
-        beat_q.margin <= verdict_q[release_slot].margin;
-        beat_q.version <= verdict_q[release_slot].version;
-        beat_q.pre_rr <= pre_rr_q[release_slot];
-        beat_q.post_rr <= post_rr_q[release_slot];
-        beat_q.average_rr <= average_rr_q[release_slot];
-        beat_q.quality <= quality[release_slot];
-        beat_q.search_back <= fiducial_q[release_slot].search_back;
-        beat_q.late <= fiducial_q[release_slot].late;
-        beat_q.pacer <= fiducial_q[release_slot].pacer;
-        beat_q.settling <= fiducial_q[release_slot].settling;
-        beat_q.fraction <= fiducial_q[release_slot].fraction;
-        beat_q.no_model <= verdict_q[release_slot].no_model;
-        beat_q.pause <= pause_flag_q[release_slot];
-      end
-      if (alloc_strobe) begin
-        beat_count_q <= beat_count_q + 1'b1;
-      end
-      overflow_q <= (phase_q == PhaseAllocate) && take_q && !free_found;
-      if ((phase_q == PhaseAllocate) && take_q && !free_found && (overflow_count_q != '1)) begin
-        overflow_count_q <= overflow_count_q + 1'b1;
-      end
-    end
-  end
-
-  // Mark banks held by beats in flight
-  always_comb begin
-    bank_busy_o = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (occupied_q[slot]) bank_busy_o[bank_q[slot]] = 1'b1;
-    end
-  end
-
-  assign post_valid_o = post_valid_q;
-  assign post_o = post_q;
-  assign beat_valid_o = beat_valid_q;
-  assign beat_o = beat_q;
-  assign beat_count_o = beat_count_q;
-  assign slot_overflow_count_o = overflow_count_q;
-  assign slot_overflow_o = overflow_q;
+  // Beat records
+  rbl_beat_record #(
+      .RrWidth(RrWidth)
+  ) u_record (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .release_i       (release_now),
+      .fiducial_i      (fiducial[release_slot]),
+      .verdict_i       (verdict[release_slot]),
+      .pre_rr_i        (pre_rr[release_slot]),
+      .post_rr_i       (post_rr[release_slot]),
+      .average_rr_i    (average_rr[release_slot]),
+      .quality_i       (quality[release_slot]),
+      .pause_i         (pause_flag[release_slot]),
+      .alloc_i         (alloc_strobe),
+      .overflow_i      ((phase_q == PhaseAllocate) && take_q && !free_found),
+      .beat_valid_o    (beat_valid_o),
+      .beat_o          (beat_o),
+      .beat_count_o    (beat_count_o),
+      .overflow_count_o(slot_overflow_count_o),
+      .overflow_o      (slot_overflow_o)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -817,7 +572,7 @@ module rbl_beat_tracker
 
   a_one_fiducial_per_tick :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    fiducial_valid_i |-> !fiducial_pending_q);
+    fiducial_valid_i |-> !work_q.pending);
 
   a_fiducial_order :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
@@ -825,19 +580,10 @@ module rbl_beat_tracker
 
   a_fiducial_not_ahead :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    (phase_q == PhaseAllocate) && take_q |-> take_fiducial_q.tick <= work_tick_q);
+    rr_event |-> work_q.take_fiducial.tick <= work_q.tick);
 
   a_free_slot :
-  assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    (phase_q == PhaseAllocate) && take_q |-> free_found);
-
-  a_static_before_next_beat :
-  assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    walk_due && walk_static |-> 32'(walk_order_q) == 32'(count_q) - 1);
-
-  a_verdict_slot :
-  assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    verdict_valid_i |-> occupied_q[verdict_i.slot] && !verdict_done_q[verdict_i.slot]);
+  assert property (@(posedge clk_i) disable iff (!checking_q || clear_i) rr_event |-> free_found);
 
   a_read_held :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
@@ -850,18 +596,6 @@ module rbl_beat_tracker
   a_read_return :
   assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
     read_req_o && read_gnt_i |=> read_valid_i);
-
-  a_count_range :
-  assert property (@(posedge clk_i) disable iff (!checking_q) 32'(count_q) == 32'($countones(
-      occupied_q
-  )));
-
-  a_feature_count :
-  assert property (@(posedge clk_i) disable iff (!checking_q || clear_i)
-    (phase_q == PhaseWalk) |-> 32'(walk_count) <= Features);
-
-  a_overflow_zero :
-  assert property (@(posedge clk_i) disable iff (!checking_q) slot_overflow_count_o == '0);
 `endif
 
 endmodule

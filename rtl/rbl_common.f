@@ -4,10 +4,17 @@ rtl/rbl_regs_access.sv
 rtl/rbl_regs_irq.sv
 rtl/rbl_regs_config.sv
 rtl/rbl_regs_ring.sv
+rtl/rbl_beat_slots.sv
+rtl/rbl_beat_post_rr.sv
+rtl/rbl_beat_walk.sv
+rtl/rbl_beat_record.sv
 rtl/rbl_sync.sv
 rtl/rbl_reset_sync.sv
 rtl/rbl_ram_sp.sv
 rtl/rbl_fifo.sv
+rtl/rbl_record_stage.sv
+rtl/rbl_record_issue.sv
+rtl/rbl_record_response.sv
 rtl/rbl_snippet_reader.sv
 rtl/rbl_rhythm.sv
 rtl/rbl_pacer_detector.sv

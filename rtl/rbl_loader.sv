@@ -81,11 +81,17 @@ module rbl_loader
   word_t crc_word;
 
   // Table state
-  logic [Features-1:0] post_rr_q;
-  logic [1:0][Trees-1:0] lane_mask_q;
-  logic [WordWidth-1:0] next_free_q[2];
+
+  // Table state rebuilt by every load
+  typedef struct packed {
+    logic [Features-1:0] post_rr;
+    logic [1:0][Trees-1:0] lane_mask;
+    logic [1:0][WordWidth-1:0] next_free;
+    logic [7:0] left;
+  } table_state_t;
+
+  table_state_t tables_q;
   tree_t cursor_q;
-  logic [7:0] left_q;
   node_index_t node_index_q;
 
   // AXI read side
@@ -259,7 +265,7 @@ module rbl_loader
                     || (descriptor.kind == FeatureEnergy);
   assign uses_lead = uses_level || (descriptor.kind == FeatureQrsAmplitude);
   assign entry_lane = data[31];
-  assign entry_free = next_free_q[entry_lane];
+  assign entry_free = tables_q.next_free[entry_lane];
 
   always_comb begin
     entry = '0;
@@ -271,17 +277,19 @@ module rbl_loader
   end
 
   always_comb begin
-    free_after[0] = next_free_q[0];
-    free_after[1] = next_free_q[1];
+    free_after[0] = tables_q.next_free[0];
+    free_after[1] = tables_q.next_free[1];
     free_after[entry_lane] = entry_free + WordWidth'(data[7:0]);
   end
 
   // Follow the trees of each lane through the node words
   assign node_lane = (word_q >= lane1_start);
   assign lane_first = node_lane ? (word_q == lane1_start) : (word_q == tree_end);
-  assign new_tree = lane_first || (left_q == '0);
-  assign cursor = new_tree ? next_tree(lane_mask_q[node_lane], cursor_q, lane_first) : cursor_q;
-  assign left = new_tree ? tree_table_i[cursor].nodes : left_q;
+  assign new_tree = lane_first || (tables_q.left == '0);
+  assign cursor = new_tree ? next_tree(
+      tables_q.lane_mask[node_lane], cursor_q, lane_first
+  ) : cursor_q;
+  assign left = new_tree ? tree_table_i[cursor].nodes : tables_q.left;
   assign node_index = lane_first ? '0 : node_index_q;
   assign check_valid = take && in_node && !error_response;
 
@@ -299,7 +307,7 @@ module rbl_loader
       .index_i        (node_index),
       .data_i         (data),
       .feature_count_i(feature_count_q),
-      .post_rr_i      (post_rr_q),
+      .post_rr_i      (tables_q.post_rr),
       .fail_o         (check_fail),
       .reason_o       (check_reason),
       .full_o         (full_sum),
@@ -492,19 +500,11 @@ module rbl_loader
       tree_count_q <= '0;
       lane_count_q[0] <= '0;
       lane_count_q[1] <= '0;
-      post_rr_q <= '0;
-      lane_mask_q <= '0;
-      next_free_q[0] <= '0;
-      next_free_q[1] <= '0;
+      tables_q <= '0;
       cursor_q <= '0;
-      left_q <= '0;
       node_index_q <= '0;
     end else if (claim_o) begin
-      post_rr_q <= '0;
-      lane_mask_q <= '0;
-      next_free_q[0] <= '0;
-      next_free_q[1] <= '0;
-      left_q <= '0;
+      tables_q <= '0;
     end else if (take) begin
       if (word_q == word_t'(1)) begin
         version_q <= data[31:16];
@@ -518,16 +518,17 @@ module rbl_loader
         lane_count_q[1] <= data[27:16];
       end
       if (in_desc) begin
-        post_rr_q[feature_index_t'(word_q-word_t'(HeaderWords))] <= (descriptor.kind == FeaturePostRr);
+        tables_q.post_rr[feature_index_t'(word_q-word_t'(HeaderWords))] <=
+            (descriptor.kind == FeaturePostRr);
       end
       if (in_tree) begin
-        lane_mask_q[entry_lane][tree_t'(word_q-desc_end)] <= 1'b1;
-        next_free_q[0] <= free_after[0];
-        next_free_q[1] <= free_after[1];
+        tables_q.lane_mask[entry_lane][tree_t'(word_q-desc_end)] <= 1'b1;
+        tables_q.next_free[0] <= free_after[0];
+        tables_q.next_free[1] <= free_after[1];
       end
       if (in_node) begin
         cursor_q <= cursor;
-        left_q <= left - 8'd1;
+        tables_q.left <= left - 8'd1;
         node_index_q <= node_index + node_index_t'(1);
       end
     end

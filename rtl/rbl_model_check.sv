@@ -43,14 +43,20 @@ module rbl_model_check
   } frame_t;
 
   frame_t stack_q[StackDepth];
-  logic [PointerWidth-1:0] pointer_q;
-  depth_t depth_q;
-  logic post_valid_q;
-  depth_t post_depth_q;
-  depth_t tree_depth_q;
-  depth_t tree_post_q;
-  logic [1:0][SumWidth-1:0] full_q;
-  logic [1:0][SumWidth-1:0] post_q;
+
+  // Walk position and depth sums
+  typedef struct packed {
+    logic [PointerWidth-1:0] pointer;
+    depth_t depth;
+    logic post_valid;
+    depth_t post_depth;
+    depth_t tree_depth;
+    depth_t tree_post;
+    logic [1:0][SumWidth-1:0] full;
+    logic [1:0][SumWidth-1:0] post;
+  } walk_state_t;
+
+  walk_state_t state_q;
 
   node_internal_t internal;
   node_leaf_t leaf;
@@ -88,12 +94,12 @@ module rbl_model_check
       tree_depth = '0;
       tree_post = '0;
     end else begin
-      pointer = pointer_q;
-      depth = depth_q;
-      post_valid = post_valid_q;
-      post_depth = post_depth_q;
-      tree_depth = tree_depth_q;
-      tree_post = tree_post_q;
+      pointer = state_q.pointer;
+      depth = state_q.depth;
+      post_valid = state_q.post_valid;
+      post_depth = state_q.post_depth;
+      tree_depth = state_q.tree_depth;
+      tree_post = state_q.tree_post;
     end
   end
 
@@ -168,11 +174,11 @@ module rbl_model_check
         new_post = leaf_walk;
       end
     end
-    full_next = full_q;
-    post_next = post_q;
+    full_next = state_q.full;
+    post_next = state_q.post;
     if (do_close) begin
-      full_next[lane_i] = full_q[lane_i] + SumWidth'(new_depth) + SumWidth'(1);
-      post_next[lane_i] = post_q[lane_i] + SumWidth'(new_post);
+      full_next[lane_i] = state_q.full[lane_i] + SumWidth'(new_depth) + SumWidth'(1);
+      post_next[lane_i] = state_q.post[lane_i] + SumWidth'(new_post);
     end
     tree_depth_next = new_depth;
     tree_post_next  = new_post;
@@ -181,52 +187,38 @@ module rbl_model_check
   // Keep the stack and the path of the next node
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q <= '0;
-      depth_q <= '0;
-      post_valid_q <= 1'b0;
-      post_depth_q <= '0;
-      tree_depth_q <= '0;
-      tree_post_q <= '0;
-      full_q <= '0;
-      post_q <= '0;
+      state_q <= '0;
     end else if (start_i) begin
-      pointer_q <= '0;
-      depth_q <= '0;
-      post_valid_q <= 1'b0;
-      post_depth_q <= '0;
-      tree_depth_q <= '0;
-      tree_post_q <= '0;
-      full_q <= '0;
-      post_q <= '0;
+      state_q <= '0;
     end else if (do_push) begin
       stack_q[pointer] <= push;
-      pointer_q <= pointer + 1'b1;
-      depth_q <= push.depth;
-      post_valid_q <= push.post_valid;
-      post_depth_q <= push.post_depth;
-      tree_depth_q <= tree_depth_next;
-      tree_post_q <= tree_post_next;
+      state_q.pointer <= pointer + 1'b1;
+      state_q.depth <= push.depth;
+      state_q.post_valid <= push.post_valid;
+      state_q.post_depth <= push.post_depth;
+      state_q.tree_depth <= tree_depth_next;
+      state_q.tree_post <= tree_post_next;
     end else if (do_pop) begin
-      pointer_q <= pointer - 1'b1;
-      depth_q <= top.depth;
-      post_valid_q <= top.post_valid;
-      post_depth_q <= top.post_depth;
-      tree_depth_q <= tree_depth_next;
-      tree_post_q <= tree_post_next;
+      state_q.pointer <= pointer - 1'b1;
+      state_q.depth <= top.depth;
+      state_q.post_valid <= top.post_valid;
+      state_q.post_depth <= top.post_depth;
+      state_q.tree_depth <= tree_depth_next;
+      state_q.tree_post <= tree_post_next;
     end else if (do_close) begin
-      pointer_q <= '0;
-      full_q <= full_next;
-      post_q <= post_next;
+      state_q.pointer <= '0;
+      state_q.full <= full_next;
+      state_q.post <= post_next;
     end
   end
 
-  assign full_o = full_q;
-  assign post_o = post_q;
+  assign full_o = state_q.full;
+  assign post_o = state_q.post;
 
   // Assertions
 `ifndef SYNTHESIS
   a_stack_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pointer_q) <= StackDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(state_q.pointer) <= StackDepth);
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_push |-> 32'(pointer) < StackDepth);

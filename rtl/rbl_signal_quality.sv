@@ -43,7 +43,6 @@ module rbl_signal_quality
   logic accept;
   logic [NumLeads-1:0] lead_off_sync;
   logic [FlatBlockWidth-1:0] tick_count_q;
-  logic [1:0] history_count_q;
   logic flat_block_start;
   logic flat_block_end;
   logic noise_block_start;
@@ -51,18 +50,36 @@ module rbl_signal_quality
   logic [DebounceWidth:0] debounce_ticks;
 
   // Lead state
-  logic [NumLeads-1:0] lead_off_q;
-  debounce_t [NumLeads-1:0] debounce_count_q;
-  run_t [NumLeads-1:0] run_length_q;
-  logic [NumLeads-1:0] previous_bit_q;
-  logic [NumLeads-1:0] long_run_q;
-  sample_t [NumLeads-1:0] maximum_q;
-  sample_t [NumLeads-1:0] minimum_q;
-  logic [NumLeads-1:0] flat_q;
-  sample_t [NumLeads-1:0] previous_sample_q;
-  sample_t [NumLeads-1:0] older_sample_q;
-  noise_sum_t [NumLeads-1:0] noise_sum_q;
-  logic [NumLeads-1:0] noise_q;
+  typedef struct packed {
+    logic [1:0] history_count;
+    logic [NumLeads-1:0] lead_off;
+    debounce_t [NumLeads-1:0] debounce_count;
+    sample_t [NumLeads-1:0] maximum;
+    sample_t [NumLeads-1:0] minimum;
+    logic [NumLeads-1:0] flat;
+    sample_t [NumLeads-1:0] previous_sample;
+    sample_t [NumLeads-1:0] older_sample;
+    noise_sum_t [NumLeads-1:0] noise_sum;
+    logic [NumLeads-1:0] noise;
+  } lead_state_t;
+
+  // Modulator runs
+  typedef struct packed {
+    run_t [NumLeads-1:0] run_length;
+    logic [NumLeads-1:0] previous_bit;
+    logic [NumLeads-1:0] long_run;
+  } run_state_t;
+
+  // Tick bus
+  typedef struct packed {
+    logic valid;
+    tick_bus_t tick;
+    logic [NumLeads-1:0] usable;
+  } bus_state_t;
+
+  lead_state_t lead_q;
+  run_state_t runs_q;
+  bus_state_t bus_q;
 
   // Values of the current tick
   logic [NumLeads-1:0] lead_off_next;
@@ -78,10 +95,6 @@ module rbl_signal_quality
   noise_sum_t [NumLeads-1:0] noise_sum_next;
   logic [NumLeads-1:0] flat_next;
   logic [NumLeads-1:0] noise_next;
-
-  logic tick_valid_q;
-  tick_bus_t tick_q;
-  logic [NumLeads-1:0] usable_q;
 
   assign accept = in_valid_i & ~clear_i;
 
@@ -107,75 +120,71 @@ module rbl_signal_quality
   always_comb begin
     for (int lead = 0; lead < NumLeads; lead++) begin
       // Debounce lead-off
-      lead_off_next[lead] = lead_off_q[lead];
+      lead_off_next[lead] = lead_q.lead_off[lead];
       debounce_count_next[lead] = '0;
-      if (lead_off_sync[lead] != lead_off_q[lead]) begin
-        if ({1'b0, debounce_count_q[lead]} + 1'b1 >= debounce_ticks) begin
+      if (lead_off_sync[lead] != lead_q.lead_off[lead]) begin
+        if ({1'b0, lead_q.debounce_count[lead]} + 1'b1 >= debounce_ticks) begin
           lead_off_next[lead] = lead_off_sync[lead];
         end else begin
-          debounce_count_next[lead] = debounce_count_q[lead] + 1'b1;
+          debounce_count_next[lead] = lead_q.debounce_count[lead] + 1'b1;
         end
       end
 
       // Extend or restart the modulator run
-      if (run_length_q[lead] != '0 && mod_bit_i[lead] == previous_bit_q[lead]) begin
-        run_length_next[lead] = (run_length_q[lead] == '1) ? run_length_q[lead]
-                                                            : run_length_q[lead] + 1'b1;
+      if (runs_q.run_length[lead] != '0 && mod_bit_i[lead] == runs_q.previous_bit[lead]) begin
+        run_length_next[lead] = (runs_q.run_length[lead] == '1) ? runs_q.run_length[lead]
+                                                            : runs_q.run_length[lead] + 1'b1;
       end else begin
         run_length_next[lead] = run_t'(1);
       end
       run_hit[lead] = mod_bit_valid_i && (run_length_next[lead] > run_limit_i);
-      saturation_next[lead] = in_i.saturated[lead] | long_run_q[lead] | run_hit[lead];
+      saturation_next[lead] = in_i.saturated[lead] | runs_q.long_run[lead] | run_hit[lead];
 
       // Track the block range
       if (flat_block_start) begin
         maximum_next[lead] = in_i.sample[lead];
         minimum_next[lead] = in_i.sample[lead];
       end else begin
-        maximum_next[lead] = ($signed(in_i.sample[lead]) > $signed(maximum_q[lead])) ?
-            in_i.sample[lead] : maximum_q[lead];
-        minimum_next[lead] = ($signed(in_i.sample[lead]) < $signed(minimum_q[lead])) ?
-            in_i.sample[lead] : minimum_q[lead];
+        maximum_next[lead] = ($signed(in_i.sample[lead]) > $signed(lead_q.maximum[lead])) ?
+            in_i.sample[lead] : lead_q.maximum[lead];
+        minimum_next[lead] = ($signed(in_i.sample[lead]) < $signed(lead_q.minimum[lead])) ?
+            in_i.sample[lead] : lead_q.minimum[lead];
       end
       flat_range[lead] = range_t'($signed(maximum_next[lead])) -
           range_t'($signed(minimum_next[lead]));
       flat_next[lead] = flat_block_end ? (flat_range[lead] < range_t'(flat_threshold_i))
-                                       : flat_q[lead];
+                                       : lead_q.flat[lead];
 
       // Sum the absolute second differences
-      if (history_count_q == 2'd2) begin
+      if (lead_q.history_count == 2'd2) begin
         second_difference[lead] = diff_t'($signed(in_i.sample[lead])) -
-            (diff_t'($signed(previous_sample_q[lead])) <<< 1) +
-            diff_t'($signed(older_sample_q[lead]));
+            (diff_t'($signed(lead_q.previous_sample[lead])) <<< 1) +
+            diff_t'($signed(lead_q.older_sample[lead]));
       end else begin
         second_difference[lead] = '0;
       end
       absolute_difference[lead] = second_difference[lead][DiffWidth-1]
                                 ? (DiffWidth - 1)'(-second_difference[lead])
                                 : (DiffWidth - 1)'(second_difference[lead]);
-      noise_sum_next[lead] = (noise_block_start ? '0 : noise_sum_q[lead])
+      noise_sum_next[lead] = (noise_block_start ? '0 : lead_q.noise_sum[lead])
                            + noise_sum_t'(absolute_difference[lead]);
       noise_next[lead] = noise_block_end ? (noise_sum_next[lead] > noise_sum_t'(noise_threshold_i))
-                                         : noise_q[lead];
+                                         : lead_q.noise[lead];
     end
   end
 
   // Modulator runs, counted across ticks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_length_q <= '0;
-      previous_bit_q <= '0;
-      long_run_q <= '0;
+      runs_q <= '0;
     end else if (clear_i) begin
-      run_length_q <= '0;
-      previous_bit_q <= '0;
-      long_run_q <= '0;
+      runs_q <= '0;
     end else begin
       if (mod_bit_valid_i) begin
-        run_length_q   <= run_length_next;
-        previous_bit_q <= mod_bit_i;
+        runs_q.run_length   <= run_length_next;
+        runs_q.previous_bit <= mod_bit_i;
       end
-      long_run_q <= accept ? '0 : (long_run_q | run_hit);
+      runs_q.long_run <= accept ? '0 : (runs_q.long_run | run_hit);
     end
   end
 
@@ -183,113 +192,91 @@ module rbl_signal_quality
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_count_q <= '0;
-      history_count_q <= '0;
-      lead_off_q <= '0;
-      debounce_count_q <= '0;
-      maximum_q <= '0;
-      minimum_q <= '0;
-      flat_q <= '0;
-      previous_sample_q <= '0;
-      older_sample_q <= '0;
-      noise_sum_q <= '0;
-      noise_q <= '0;
+      lead_q <= '0;
     end else if (clear_i) begin
       tick_count_q <= '0;
-      history_count_q <= '0;
-      lead_off_q <= '0;
-      debounce_count_q <= '0;
-      maximum_q <= '0;
-      minimum_q <= '0;
-      flat_q <= '0;
-      previous_sample_q <= '0;
-      older_sample_q <= '0;
-      noise_sum_q <= '0;
-      noise_q <= '0;
+      lead_q <= '0;
     end else if (in_valid_i) begin
       tick_count_q <= tick_count_q + 1'b1;
-      if (history_count_q != 2'd2) begin
-        history_count_q <= history_count_q + 1'b1;
+      if (lead_q.history_count != 2'd2) begin
+        lead_q.history_count <= lead_q.history_count + 1'b1;
       end
-      lead_off_q <= lead_off_next;
-      debounce_count_q <= debounce_count_next;
-      maximum_q <= maximum_next;
-      minimum_q <= minimum_next;
-      flat_q <= flat_next;
-      previous_sample_q <= in_i.sample;
-      older_sample_q <= previous_sample_q;
-      noise_sum_q <= noise_sum_next;
-      noise_q <= noise_next;
+      lead_q.lead_off <= lead_off_next;
+      lead_q.debounce_count <= debounce_count_next;
+      lead_q.maximum <= maximum_next;
+      lead_q.minimum <= minimum_next;
+      lead_q.flat <= flat_next;
+      lead_q.previous_sample <= in_i.sample;
+      lead_q.older_sample <= lead_q.previous_sample;
+      lead_q.noise_sum <= noise_sum_next;
+      lead_q.noise <= noise_next;
     end
   end
 
   // Tick bus
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_valid_q <= 1'b0;
-      tick_q <= '0;
-      usable_q <= '0;
+      bus_q <= '0;
     end else if (clear_i) begin
-      tick_valid_q <= 1'b0;
-      tick_q <= '0;
-      usable_q <= '0;
+      bus_q <= '0;
     end else begin
-      tick_valid_q <= in_valid_i;
+      bus_q.valid <= in_valid_i;
       if (in_valid_i) begin
-        tick_q.index <= in_i.index;
-        tick_q.sample <= in_i.sample;
-        tick_q.beat_sample <= in_i.beat_sample;
+        bus_q.tick.index <= in_i.index;
+        bus_q.tick.sample <= in_i.sample;
+        bus_q.tick.beat_sample <= in_i.beat_sample;
         for (int lead = 0; lead < NumLeads; lead++) begin
-          tick_q.quality[lead].lead_off <= lead_off_next[lead];
-          tick_q.quality[lead].saturation <= saturation_next[lead];
-          tick_q.quality[lead].flat <= flat_next[lead];
-          tick_q.quality[lead].noise <= noise_next[lead];
+          bus_q.tick.quality[lead].lead_off <= lead_off_next[lead];
+          bus_q.tick.quality[lead].saturation <= saturation_next[lead];
+          bus_q.tick.quality[lead].flat <= flat_next[lead];
+          bus_q.tick.quality[lead].noise <= noise_next[lead];
         end
-        usable_q <= ~lead_off_next & ~saturation_next;
+        bus_q.usable <= ~lead_off_next & ~saturation_next;
       end
     end
   end
 
-  assign tick_valid_o = tick_valid_q;
-  assign tick_o = tick_q;
-  assign usable_o = usable_q;
+  assign tick_valid_o = bus_q.valid;
+  assign tick_o = bus_q.tick;
+  assign usable_o = bus_q.usable;
 
   // Assertions
 `ifndef SYNTHESIS
   a_tick_follows_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_valid_q |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bus_q.valid |-> $past(
       in_valid_i
   ) && !$past(
       clear_i
   ));
 
   a_input_gives_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> tick_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> bus_q.valid);
 
   a_tick_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tick_valid_q && !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bus_q.valid && !$past(
       clear_i
-  ) |-> tick_q == $past(
-      tick_q
-  ) && usable_q == $past(
-      usable_q
+  ) |-> bus_q.tick == $past(
+      bus_q.tick
+  ) && bus_q.usable == $past(
+      bus_q.usable
   ));
 
   for (genvar lead = 0; lead < NumLeads; lead++) begin : g_check
     a_usable_matches_flags :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick_valid_q |-> usable_q[lead]
-                       == !(tick_q.quality[lead].lead_off || tick_q.quality[lead].saturation));
+      bus_q.valid |-> bus_q.usable[lead] == !(bus_q.tick.quality[lead].lead_off
+                                              || bus_q.tick.quality[lead].saturation));
 
     a_range_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tick_count_q != '0 |-> $signed(
-        maximum_q[lead]
+        lead_q.maximum[lead]
     ) >= $signed(
-        minimum_q[lead]
+        lead_q.minimum[lead]
     ));
 
     a_run_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      mod_bit_valid_i |=> run_length_q[lead] != '0);
+      mod_bit_valid_i |=> runs_q.run_length[lead] != '0);
   end
 `endif
 

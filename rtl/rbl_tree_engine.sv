@@ -75,8 +75,12 @@ module rbl_tree_engine
   feature_index_t wait_q[Slots][Trees];
 
   // Age queue, oldest at position 0
-  slot_t order_q[Slots];
-  logic [CountWidth-1:0] count_q;
+  typedef struct packed {
+    slot_t [Slots-1:0] order;
+    logic [CountWidth-1:0] count;
+  } queue_t;
+
+  queue_t queue_q;
 
   // Lane issue and evaluation
   logic [Lanes-1:0] pick_valid;
@@ -138,9 +142,10 @@ module rbl_tree_engine
       pick_valid[lane] = 1'b0;
       pick_slot[lane]  = '0;
       for (int p = 0; p < Slots; p++) begin
-        if (!pick_valid[lane] && (p < int'(count_q)) && (lane_mask[order_q[p]] != '0)) begin
+        if (!pick_valid[lane] && (p < int'(queue_q.count))
+            && (lane_mask[queue_q.order[p]] != '0)) begin
           pick_valid[lane] = 1'b1;
-          pick_slot[lane]  = order_q[p];
+          pick_slot[lane]  = queue_q.order[p];
         end
       end
       vector = lane_mask[pick_slot[lane]];
@@ -234,21 +239,20 @@ module rbl_tree_engine
       busy_d[alloc_i.slot] = '0;
       blocked_d[alloc_i.slot] = '0;
     end
+
+    // Drop every tree on a clear
+    if (clear_i) begin
+      ready_d = '{default: '0};
+      busy_d = '{default: '0};
+      blocked_d = '{default: '0};
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < Slots; s++) begin
-        ready_q[s] <= '0;
-        busy_q[s] <= '0;
-        blocked_q[s] <= '0;
-      end
-    end else if (clear_i) begin
-      for (int s = 0; s < Slots; s++) begin
-        ready_q[s] <= '0;
-        busy_q[s] <= '0;
-        blocked_q[s] <= '0;
-      end
+      ready_q <= '{default: '0};
+      busy_q <= '{default: '0};
+      blocked_q <= '{default: '0};
     end else begin
       ready_q <= ready_d;
       busy_q <= busy_d;
@@ -347,8 +351,8 @@ module rbl_tree_engine
     end
   end
 
-  assign head_slot = order_q[0];
-  assign retire = (count_q != '0) && (no_model_q[head_slot] || all_done[head_slot]);
+  assign head_slot = queue_q.order[0];
+  assign retire = (queue_q.count != '0) && (no_model_q[head_slot] || all_done[head_slot]);
 
   always_comb begin
     for (int k = 0; k < NumClasses; k++) begin
@@ -360,25 +364,19 @@ module rbl_tree_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
-      count_q  <= '0;
-      for (int p = 0; p < Slots; p++) begin
-        order_q[p] <= '0;
-      end
+      queue_q  <= '0;
     end else if (clear_i) begin
       active_q <= '0;
-      count_q  <= '0;
-      for (int p = 0; p < Slots; p++) begin
-        order_q[p] <= '0;
-      end
+      queue_q  <= '0;
     end else begin
       logic [CountWidth-1:0] count;
-      count = count_q;
+      count = queue_q.count;
 
       // Pop the head
       if (retire) begin
         active_q[head_slot] <= 1'b0;
         for (int p = 0; p < Slots - 1; p++) begin
-          order_q[p] <= order_q[p+1];
+          queue_q.order[p] <= queue_q.order[p+1];
         end
         count = count - 1'b1;
       end
@@ -386,10 +384,10 @@ module rbl_tree_engine
       // Push the allocated slot at the tail
       if (alloc_valid_i) begin
         active_q[alloc_i.slot] <= 1'b1;
-        order_q[count] <= alloc_i.slot;
+        queue_q.order[count]   <= alloc_i.slot;
         count = count + 1'b1;
       end
-      count_q <= count;
+      queue_q.count <= count;
     end
   end
 
@@ -501,7 +499,7 @@ module rbl_tree_engine
     |-> !posted_q[post_i.slot][post_i.feature]);
 
   a_queue_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == 32'($countones(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_q.count) == 32'($countones(
       active_q
   )));
 
