@@ -43,7 +43,8 @@ draw() {
   shift 4
   local control=0 data=0 id
   [[ -f $table ]] || printf '# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the product.\n# id\tfile\tline\tkind\told line\tnew line\ttest\twaiver\n' > "$table"
-  id=$(grep -vc '^#' "$table")
+  id=$(grep -o '^M[0-9]*' "$table" | tr -d M | sort -n | tail -n 1)
+  id=$((10#${id:-0}))
   while read -r place; do
     local file=${place%%:*} line=${place##*:} text kind fault from to
     text=$(sed -n "${line}p" "$file")
