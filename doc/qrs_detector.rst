@@ -495,6 +495,14 @@ the candidate becomes ``p[n0]`` and ``n0``. Such a maximum could only give a
 late beat. It is often the tail of the previous T wave, and the fallback lets
 the complex that follows the crossing take the candidate instead.
 
+The span maximum is also set aside in the same way when a marked tick lies
+after it, that is, when ``since < n0 - Ft`` after the update of tick ``n0``
+(see blanking windows). The timing window of a pacing pulse zeroes the peak
+signal from before the pulse to shortly before the apex of the paced complex,
+so the span maximum at the detection is then the last tick before the window.
+That tick belongs to neither the pulse nor the complex, and without this rule
+it would become the fiducial whenever it is at most D ticks old.
+
 While a detection is open, each later tick m does the following, in order:
 
 1. ``epk`` becomes the larger of ``epk`` and ``s[m]``.
@@ -822,6 +830,17 @@ pacer detector would send and the tick before which each one arrives. Its R
 annotations, and the apex of the noise-free input summed over the leads in
 each lead's R polarity, are the ground truth.
 
+The records are on the time base of the decimator output, and the kernel
+centre of the decimator sample of tick n lies among the CIC samples of tick
+n - 8. A pulse that starts at tick s of a record is therefore stamped with the
+mark tick s - 8, and with the reset ``PACER_BLANK`` of 24 ticks its window
+covers ticks s - 5 to s + 18 in the energy domain and s - 5 to s + 38 in the
+timing domain. Windows are merged
+by the rules of the pacer detector page. You must keep this geometry when you
+add pacing tests, because a window that starts too close to the pulse leaves
+the tick before it in the span within D ticks of the detection, and that tick
+then becomes the fiducial of the paced beat.
+
 Each tick starts with the window that arrives before it, then the timing
 sample 3 cycles before the strobe. Ticks are 32 cycles apart unless a test
 says otherwise. In the latency tests the ticks around every expected R-sync
@@ -958,10 +977,13 @@ Results of the last run, on 51 tests:
 
    * - Figure
      - Result
-   * - statistical records (``qrs_stats_*``, ``qrs_smoke``, 1,093 beats)
+   * - statistical records (``qrs_stats_*``, ``qrs_smoke``, 1,251 beats)
      - 0 missed, 0 false, sensitivity and positive predictivity 100%
+   * - paced records (``qrs_stats_paced``, ``qrs_pacer_spikes``, 221 beats)
+     - 0 missed, 0 false, 0 late, 0 search-back, no beat paced, every beat
+       pulsed
    * - all tests
-     - 0 missed, 0 false, every run equal to the model, 46 of 51 pass
+     - 0 missed, 0 false, every run equal to the model, 47 of 51 pass
    * - R-sync latency, narrow complexes (``qrs_apex_narrow_low_noise``, D = 25)
      - 43.24 to 43.45 ms, spread 0.22 ms
    * - R-sync latency at the smallest D (``qrs_apex_min_delay``)
@@ -979,7 +1001,4 @@ Results of the last run, on 51 tests:
 The four ``qrs_apex_mix_*`` tests fail on the spread alone, because the
 timing FIR pulls the apex of the biphasic complexes toward their S wave (see
 R-sync latency). Without the biphasic complexes the spread stays within
-about 1.2 ticks. ``qrs_stats_paced`` fails on three paced wide beats that are
-decided late and three found by search-back: the energy window of a pulse
-40 ms before a wide complex removes the start of the complex's upslope, so its
-energy crosses the threshold too late for R-sync.
+about 1.2 ticks.

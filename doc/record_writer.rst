@@ -400,8 +400,8 @@ stated above.
 Results
 ^^^^^^^
 
-Run with ``BUILD=build/h4 bash scripts/run_tests.sh dv/lists/record_writer.txt``
-(seed 1, random initial state, assertions on). Every test passes, and the
+These figures come from ``make test`` (the ``record_writer_*`` tests, seed 1,
+random initial state, assertions on). Every test passes, and the
 ``random``, ``errors``, ``drain``, ``enable`` and six snippet tests also pass
 with seeds 2 to 7. Each takes under 1.5 s of CPU time.
 

@@ -145,6 +145,7 @@ module rbl_qrs_detector
   logic candidate_new;
   logic open_new;
   logic span_stale;
+  short_t span_age;
   peak_t candidate_kept;
   peak_t fallback_kept;
   logic fallback_valid;
@@ -367,7 +368,8 @@ module rbl_qrs_detector
   // Follow the open detection or open a new one
   assign open_new   = !detect_q.open && eligible && !capture_q.energy_blank && detect_q.armed && (smooth >= threshold);
   assign open_now = detect_q.open || open_new;
-  assign span_stale = (short_t'(now - span_tick) > ShortWidth'(delay));
+  assign span_age = now - span_tick;
+  assign span_stale = (span_age > ShortWidth'(delay)) || (since < SinceWidth'(span_age));
 
   always_comb begin
     open_age = detect_q.open_age;
@@ -384,7 +386,8 @@ module rbl_qrs_detector
       episode_peak = smooth;
       fallback_valid = 1'b0;
 
-      // Set aside a span maximum too old for R-sync, so a complex after it gets the forward span
+      // Set aside a span maximum too old for R-sync or cut off by a pacer window, so a complex
+      // after it gets the forward span
       if (span_stale) begin
         fallback_valid  = 1'b1;
         fallback_value  = span_value;

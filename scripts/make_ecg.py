@@ -20,6 +20,11 @@ CYCLES_PER_TICK = 8192
 TIMING_SHIFT = 20
 TIMING_DELAY = 10
 FINE_STEP = 1.0 / (RATE * 256)
+PACER_MARK_LAG = 8
+PACER_BLANK_START = 3
+PACER_BLANK_LENGTH = 24
+PACER_TIMING_EXTRA = 2 * TIMING_DELAY
+PACER_MERGE_TICKS = 5
 
 
 def parse_spec(text):
@@ -185,13 +190,15 @@ def timing_branch(decimated, mains_at):
     return out
 
 
-def add_window(windows, arrival, energy, timing):
-    """Open a window, or extend the last one as the pacer detector does."""
-    if windows and energy[0] <= windows[-1][2] + 1:
-        first_energy, first_timing = windows[-1][1], windows[-1][3]
-        windows.append((arrival, first_energy, energy[1], first_timing, timing[1]))
+def add_window(windows, arrival, first, last):
+    """Open a window, or merge it with the last one as the pacer detector does."""
+    if windows and first <= windows[-1][2] + PACER_MERGE_TICKS + PACER_TIMING_EXTRA:
+        _, first_energy, last_energy, first_timing, _ = windows[-1]
+        if first <= last_energy + PACER_MERGE_TICKS:
+            first, last = first_energy, max(last_energy, last)
+        windows.append((arrival, first, last, first_timing, last + PACER_TIMING_EXTRA))
     else:
-        windows.append((arrival, energy[0], energy[1], timing[0], timing[1]))
+        windows.append((arrival, first, last, first, last + PACER_TIMING_EXTRA))
 
 
 def main():
@@ -336,12 +343,16 @@ def main():
     for number in set(number_list(spec.get("pace", ""))):
         r_tick = int(round(beats[number][0] * RATE))
         ranges.append((r_tick - 15, r_tick + 8))
+
+    # Stamp each pulse with the tick of its mark. The record is on the decimator's output time
+    # base, and the kernel centre of tick n lies among the CIC samples of tick n - 8.
     for spike in spike_ticks:
-        ranges.append((spike - 2, spike + 19))
+        first = spike - PACER_MARK_LAG + PACER_BLANK_START
+        ranges.append((first, first + PACER_BLANK_LENGTH - 1))
     windows = []
     arrive = int(spec.get("blankarrive", "8"))
-    for energy in sorted(ranges):
-        add_window(windows, energy[0] - arrive, energy, (energy[0], energy[1] + 2 * TIMING_DELAY))
+    for first, last in sorted(ranges):
+        add_window(windows, first - arrive, first, last)
 
     # Expected flags: paced when a window touches the fit points or the confirmation span
     paced = set()

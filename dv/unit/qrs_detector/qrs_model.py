@@ -264,7 +264,7 @@ class Detector:
                 self.cand = span
                 self.epk = s
                 self.fallback = None
-                if n - span[1] > delay:
+                if n - span[1] > delay or self.since < n - span[1]:
                     self.fallback = span
                     self.cand = (peak, n)
             if self.open and n - self.cand[1] >= CONFIRM:
