@@ -78,11 +78,15 @@ Tick schedule
 
 The decimator raises ``sample_valid_o`` once per tick. In that cycle the
 timebase register holds the index of the new tick and increments after it.
+The decimator's timing branch sample of the same tick follows 68 cycles after
+``sample_valid_o`` and reaches the QRS detector before the tick bus does. The
+pacer detector works on every 16 kHz CIC sample and sends each blanking
+window at least 3,357 cycles before the decimator sample of its first tick.
 The conditioning engine captures the timebase with the sample and runs its
 microprogram, which finishes within 1,024 cycles. Signal quality adds the
 flags and drives the tick bus one strobe per tick. The QRS detector and the
 lifting engine both start on the tick bus strobe. The detector reports a
-fiducial and updates the watermark 6 cycles after the strobe. The lifting
+fiducial and updates the watermark 28 cycles after the strobe. The lifting
 engine raises ``done_valid_o`` with the tick index exactly 32 cycles after
 the strobe, once every lifting step of that tick is written. The beat tracker
 runs its per-tick work after that, so every coefficient final at a tick can

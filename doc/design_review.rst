@@ -120,7 +120,7 @@ does not exist yet says so, and the known-issues page lists it.
      - A delay equalizer after the conditioning chain at 0.5 Hz and 40 Hz costs about 19 ms to flatten the chain down to 3 Hz, so the latency reaches 51.6 ms, and the high-pass still moves the apex of a wide complex (sigma 40 ms) about 7 ms earlier.
      - high
      - No equalizer. Timing has its own branch: the decimator output through a fixed linear-phase FIR that rejects the mains frequency and its harmonics, with no high-pass or selectable low-pass, and a held baseline in the detector. Its delay is 10 ticks at every filter setting.
-     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm`` (latency and spread, listed as known failures on the spread), ``top_rsync_30`` to ``top_rsync_240``
+     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07`` (every filter setting), ``top_rsync_30`` to ``top_rsync_240`` (latency and spread; the known-issues page lists those that fail on the spread)
    * - 21
      - The fiducial on the largest absolute value swaps between an R wave of +1.0 mV and an S wave of -0.95 mV 20 ms later, and a three-point fit on a narrow complex with 10 uV rms noise is off by about 0.45 tick rms.
      - high
@@ -130,27 +130,27 @@ does not exist yet says so, and the known-issues page lists it.
      - An undersensed pacer spike 10 ms after a native R wave leaves an artefact inside the confirmation span, takes the fiducial and fires R-sync 10 ms late.
      - high
      - Blanked ticks are zero in the detection energy and in the timing peak signal, and a beat whose fit points or confirmation span touch a blanking window gets no R-sync and the pacer flag.
-     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``
+     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``, ``top_pacer_corners``
    * - 23
      - With no model loaded, or a model that reads no post-RR, a rhythm unit fed by verdicts, which retire at once, never sees a pause.
      - high
      - The rhythm unit works from beat records, which wait for the verdict, the window end and post-RR or its timeout.
-     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``
+     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
    * - 24
      - A 384-word snippet under a 40-cycle WREADY stall overflows a small FIFO mid-record, so the head stops for good or software reads a valid header over stale words.
      - high
      - A snippet is admitted or dropped whole before its first read, its reads are paced by FIFO credit, and a snippet overtaken by the history is completed with a truncated flag in a status word written last.
-     - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``
+     - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``, ``top_snippet_stall``, ``top_snippet_overtaken``
    * - 25
      - With D equal to W and a fraction of -0.3 tick, the pulse is due before the decision that allows it, so about half the beats lose their pulse or fire late.
      - medium
      - D is clamped to at least W + 1 (25), and the detector page states the cycle origin of the fraction.
-     - ``qrs_apex_min_delay``
+     - ``qrs_apex_min_delay``, ``signal_path_rsync_min_delay``
    * - 26
      - A filter commit while a QRS complex is in the chain changes the delay of that one complex.
      - medium
      - Moot for the high-pass and low-pass, which the timing branch does not use. A beat whose fit points straddle a mains setting change gets no R-sync and the settling flag.
-     - ``qrs_mains_change``, ``decimator_timing_switch``
+     - ``qrs_mains_change``, ``decimator_timing_switch``, ``signal_path_mains_change``
    * - 27
      - The 21-tap timing FIR merges an R wave with an S, q or notch within 20 ms and moves the apex by up to 2.4 ticks (6 ticks on a notched R), so a mixed record spreads by about 3.4 ticks with no noise at all.
      - high

@@ -502,6 +502,12 @@ Requests that meet
      - no effect, no ``pslverr`` (unless refused as above)
    * - ``RING_ERROR`` write with bit 31 clear
      - no effect, no ``pslverr``
+   * - ``SNIPPET_REQUEST`` write and a beat record in the cycle the request pulse leaves the register block
+     - the request takes that beat record
+   * - ``SNIPPET_REQUEST`` write while a request is pending
+     - no effect beyond the pending request, which takes the next beat record
+   * - ``PACER_WIDTH`` write of a shortest width above the longest
+     - accepted as written, and no pulse passes the width test
 
 Soft reset
 ----------

@@ -45,15 +45,26 @@ while IFS='|' read -r name bench args check; do
   benches[${bench_of[$name]}]=1
 done < <(cat ${lists[@]})
 
-# Build every testbench
-for bench in "${!benches[@]}"; do
+# Build one testbench, leaving no binary if the build fails
+build_one() {
+  local bench=$1
   echo "build $bench"
-  if ! make -s BUILD="$build" JOBS="$jobs" tb TB="$bench" > "$build/logs/build_$bench.log" 2>&1; then
+  if ! make -s BUILD="$build" JOBS=2 tb TB="$bench" > "$build/logs/build_$bench.log" 2>&1; then
     echo "build of $bench failed"
     tail -20 "$build/logs/build_$bench.log"
     rm -f "$build/$bench/V$bench"
   fi
-done
+}
+export -f build_one
+
+# Build every testbench, two compile jobs each and the long whole-path benches first, because
+# the single-threaded Verilator step of one bench would otherwise leave the other cores idle
+for bench in "${!benches[@]}"; do
+  case $bench in
+    tb_top | tb_signal_path) echo "0 $bench" ;;
+    *) echo "1 $bench" ;;
+  esac
+done | sort | cut -d' ' -f2 | xargs -n 1 -P "$(( jobs > 1 ? jobs / 2 : 1 ))" bash -c 'build_one "$1"' _
 
 # Run the tests, the long whole-path benches first so the others fill in around them
 rm -f "$build"/results/*
@@ -86,5 +97,6 @@ for name in "${names[@]}"; do
 done
 
 echo "known failures: $known_failed"
+echo "wall time $SECONDS s"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -2,12 +2,13 @@
 
 set clock_period 122070
 set input_max [expr {0.30 * $clock_period}]
-set input_min 50
+set input_min 100
 set output_max [expr {0.30 * $clock_period}]
-set output_min 50
+set output_min 100
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 500 [get_clocks clk]
+set_clock_uncertainty -setup 500 [get_clocks clk]
+set_clock_uncertainty -hold 50 [get_clocks clk]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -clock clk -max $input_max $inputs

@@ -7,7 +7,8 @@ mkdir -p "$work"
 export RBL_ROOT=$root TMPDIR=/tmp
 
 echo "synth: running the flow's synthesis step in $work"
-make -s -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -C "$work" -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$root/syn/config.mk" \
   WORK_HOME="$work" NUM_CORES="$(nproc)" synth > "$work/synth.log" 2>&1 \
   || { tail -30 "$work/synth.log"; echo "synth: flow failed"; exit 1; }
 
@@ -18,8 +19,10 @@ stat=$(ls "$work"/reports/asap7/rbl/base/synth_stat.txt 2> /dev/null || true)
 [[ -n $stat && -s $stat ]] || { echo "synth: no cell report"; exit 1; }
 
 echo "synth: timing the netlist at the slow corner"
-libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  print-WC_LIB_FILES 2> /dev/null | sed -n 's/^WC_LIB_FILES = //p')
+# Ask the flow for its slow-corner libraries, without the settings of a calling make
+libs=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" print-LIB_FILES 2> /dev/null \
+  | sed -n 's/^LIB_FILES: //p' || true)
 [[ -n $libs ]] || { echo "synth: no slow-corner libraries"; exit 1; }
 gz=$work/lib
 mkdir -p "$gz"
@@ -34,7 +37,7 @@ STA_LIBS="${sta_libs[*]}" STA_NETLIST=$netlist sta -no_init -exit "$root/syn/sta
   > "$work/sta.log" 2>&1 || { tail -30 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
 
 # Summarize cells, area, macros and the worst paths
-cells=$(grep -m1 -E "Number of cells" "$stat" | awk '{print $NF}')
+cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
 area=$(grep -m1 -E "Chip area" "$stat" | awk '{print $NF}')
 macros=$(grep -c "fakeram7_2048x39 " "$netlist" || true)
 memories=$(grep -cE '\$mem|\$mem_v2' "$stat" || true)

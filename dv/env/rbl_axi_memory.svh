@@ -300,28 +300,30 @@ class rbl_axi_memory;
     return rsp;
   endfunction
 
-  // Serve the port, sampling and driving at the falling clock edge
-  task run();
-    axi_req_t req;
+  // Take the request at a falling clock edge and return the response to drive until the next one
+  function axi_rsp_t respond(axi_req_t req, logic rst_n);
     axi_rsp_t rsp;
+    if (!rst_n) begin
+      if (!in_reset) resets++;
+      in_reset = 1;
+      clear_channels();
+      return '0;
+    end
+    in_reset = 0;
+    take_handshakes();
+    check_stable(req);
+    rsp = next_response(req);
+    req_prev = req;
+    rsp_prev = rsp;
+    return rsp;
+  endfunction
+
+  // Serve the port from a process of its own
+  task run();
     vif.rsp = '0;
     forever begin
       @(negedge vif.clk_i);
-      req = vif.req;
-      if (!vif.rst_n) begin
-        if (!in_reset) resets++;
-        in_reset = 1;
-        clear_channels();
-        vif.rsp = '0;
-        continue;
-      end
-      in_reset = 0;
-      take_handshakes();
-      check_stable(req);
-      rsp = next_response(req);
-      vif.rsp = rsp;
-      req_prev = req;
-      rsp_prev = rsp;
+      vif.rsp = respond(vif.req, vif.rst_n);
     end
   endtask
 

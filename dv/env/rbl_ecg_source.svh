@@ -413,7 +413,7 @@ class rbl_ecg_source;
   endfunction
 
   // Lead inputs in modulator full-scale units
-  function void sample(input real time_s, output real value[3]);
+  virtual function void sample(input real time_s, output real value[3]);
     if (time_s > latest_time) latest_time = time_s;
     sample_beats(time_s, value);
 

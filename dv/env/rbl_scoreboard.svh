@@ -6,6 +6,8 @@ class rbl_scoreboard;
   rbl_beat_model beat;
   rbl_ring_model rings[NumRings];
   rbl_axi_memory memory;
+  rbl_record_checker record_checker;
+  rbl_pacer_checker pacer_checker;
 
   // Results
   int unsigned errors;
@@ -43,6 +45,9 @@ class rbl_scoreboard;
   longint latency_sum;
   bit print_latency = 1;
 
+  // Wakes tests that wait for an allocation
+  event allocated;
+
   // R-sync rising edges, in cycles
   longint rsync_cycles[$];
 
@@ -57,7 +62,9 @@ class rbl_scoreboard;
     beat = new();
     rings[0] = new("beats", BeatRecordWords);
     rings[1] = new("events", EventRecordWords);
-    rings[2] = new("snippets", SnippetRecordWords);
+    rings[2] = new("snippets", rbl_snippet_model::Words);
+    record_checker = new(this, memory, beat.lifting);
+    pacer_checker = new(this);
   endfunction
 
   // Report one mismatch as a short case
@@ -78,6 +85,7 @@ class rbl_scoreboard;
     hard_resets++;
     signal.reset(0);
     beat.reset(1);
+    record_checker.hard_reset();
     foreach (rings[r]) begin
       rings[r].disable_ring();
       rings[r].restart();
@@ -93,6 +101,7 @@ class rbl_scoreboard;
     signal.reset(1);
     beat.abort_load();
     beat.reset(0);
+    record_checker.soft_clear(cycle);
     work_tick = -1;
     awaiting_alloc = 0;
     forget_beats_in_flight();
@@ -151,8 +160,9 @@ class rbl_scoreboard;
     else begin
       expected = signal.fiducial_queue.pop_front();
       if (got != expected)
-        fail("fiducial", $sformatf("expected tick %0d sb%0d late%0d pacer%0d, got tick %0d sb%0d late%0d pacer%0d",
-             expected.tick, expected.search_back, expected.late, expected.pacer, got.tick, got.search_back, got.late, got.pacer));
+        fail("fiducial", $sformatf("expected tick %0d fraction %0d sb%0d late%0d pacer%0d settling%0d, got tick %0d fraction %0d sb%0d late%0d pacer%0d settling%0d",
+             expected.tick, int'(expected.fraction), expected.search_back, expected.late, expected.pacer, expected.settling,
+             got.tick, int'(got.fraction), got.search_back, got.late, got.pacer, got.settling));
     end
     beat.fiducial(got);
   endfunction
@@ -186,6 +196,7 @@ class rbl_scoreboard;
   function void check_alloc(alloc_t got);
     alloc_t expected;
     allocations++;
+    ->allocated;
     if (!awaiting_alloc) begin
       fail("alloc", $sformatf("unexpected allocation of slot %0d in the work of tick %0d", got.slot, work_tick));
       return;
@@ -286,11 +297,16 @@ class rbl_scoreboard;
     // Records go to the beat ring
     rbl_ring_model::beat_words(expected, words);
     void'(rings[0].offer(words, record));
+    record_checker.beat_record(expected, beat.pre_fiducial, record.sequence_number, cycle);
   endfunction
 
   // Check the records that a head move published
   function void check_head(int unsigned ring, int unsigned head);
     rbl_ring_model model = rings[ring];
+    if (ring != 0) begin
+      record_checker.check_head(ring, head, cycle);
+      return;
+    end
     while (model.enabled && model.head != head) begin
       rbl_ring_model::record_t record;
       if (model.written.size() == 0 && !(model.orphans.size() > 0 && model.orphans[0].index == model.head)) begin
@@ -302,6 +318,7 @@ class rbl_scoreboard;
       else record = model.written.pop_front();
       if (record.index != model.head)
         fail("ring", $sformatf("%s record %0d published at index %0d, expected %0d", model.name, record.sequence_number, model.head, record.index));
+      if (!record_checker.take_failed(ring, model.head))
       for (int word = 0; word < model.record_words && word < BeatRecordWords; word++) begin
         bit [31:0] got = memory.read_word(model.address_of(model.head, word));
         if (got != record.words[word])
@@ -370,6 +387,8 @@ class rbl_scoreboard;
     if (latency_count > 0)
       $display("scoreboard: verdict after last post: max %0d cycles, mean %0d cycles over %0d verdicts (budget %0d)",
                latency_max, latency_sum / latency_count, latency_count, VerdictBudget);
+    record_checker.report();
+    pacer_checker.report();
     $display("scoreboard: %0d mismatches", errors);
   endfunction
 

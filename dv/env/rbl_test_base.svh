@@ -23,6 +23,8 @@ class rbl_test_base;
   // Modulator time axis
   longint unsigned bits_driven;
   longint first_bit_cycle = -1;
+  bit driving;
+  real wall_start;
 
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
@@ -48,14 +50,12 @@ class rbl_test_base;
 
   // Whole test
   task run();
-    real started;
     $display("test %s: start", name);
+    wall_start = rbl_wall_seconds();
     configure();
     if (!$value$plusargs("seconds=%f", seconds)) ;
     $display("test %s: %s", name, ecg.describe());
-    fork
-      drive_modulators();
-    join_none
+    driving = 1;
     hard_reset(1);
     setup();
     scenario();
@@ -150,8 +150,15 @@ class rbl_test_base;
   // Wait until the tracker allocates another beat
   task wait_allocation(longint limit_cycles = 40000000);
     int unsigned seen = scoreboard.allocations;
-    longint stop = tb.cycle + limit_cycles;
-    while (scoreboard.allocations == seen && tb.cycle < stop) @(negedge tb.clk_i);
+    fork
+      begin
+        fork
+          while (scoreboard.allocations == seen) @(scoreboard.allocated);
+          repeat (limit_cycles / 8192) #1ms;
+        join_any
+        disable fork;
+      end
+    join
     if (scoreboard.allocations == seen) scoreboard.fail("test", "no allocation to wait for");
   endtask
 
@@ -180,24 +187,23 @@ class rbl_test_base;
     return bits_driven / 512000.0;
   endfunction
 
-  // Drive the modulators just after each rising edge of mod_clk_o
-  task drive_modulators();
+  // Next modulator bits, asked for at the first falling clock edge after each rising edge of mod_clk_o
+  function bit next_bits(output logic [NumLeads-1:0] bits, output logic [NumLeads-1:0] lead_off);
     real value[NumLeads];
     real time_s;
-    forever begin
-      @(posedge tb.mod_clk);
-      @(negedge tb.clk_i);
-      if (tb.rst_n !== 1'b1) continue;
-      if (first_bit_cycle < 0) first_bit_cycle = tb.cycle;
-      time_s = ecg_time();
-      ecg.sample(time_s, value);
-      foreach (value[lead]) begin
-        tb.mod_data[lead] = modulators[lead].step(value[lead]);
-        tb.lead_off[lead] = ecg.lead_off(lead, time_s);
-      end
-      bits_driven++;
+    bits = '0;
+    lead_off = '0;
+    if (!driving || tb.rst_n !== 1'b1) return 0;
+    if (first_bit_cycle < 0) first_bit_cycle = tb.cycle;
+    time_s = ecg_time();
+    ecg.sample(time_s, value);
+    foreach (value[lead]) begin
+      bits[lead] = modulators[lead].step(value[lead]);
+      lead_off[lead] = ecg.lead_off(lead, time_s);
     end
-  endtask
+    bits_driven++;
+    return 1;
+  endfunction
 
   // Cycle at which the modulator input showed a given ECG time
   function real cycle_of_time(real time_s);
@@ -262,6 +268,14 @@ class rbl_test_base;
     return builder;
   endfunction
 
+  // Simulated time per wall-clock time, from the start of the test
+  function void report_speed();
+    real wall = rbl_wall_seconds() - wall_start;
+    real simulated = tb.cycle / 8192000.0;
+    $display("test %s: %.2f s simulated in %.1f s of wall time, %.4f simulated seconds per wall second",
+             name, simulated, wall, wall > 0.0 ? simulated / wall : 0.0);
+  endfunction
+
   // Let the beats in flight finish, then check and report
   task finish();
     bit passed;
@@ -278,6 +292,7 @@ class rbl_test_base;
     end
     if (!extra_checks()) passed = 0;
     $display("test %s: %0d cycles, ECG time %.2f s", name, tb.cycle, ecg_time());
+    report_speed();
     if (passed) $display("TEST PASSED");
     else $display("TEST FAILED");
   endtask

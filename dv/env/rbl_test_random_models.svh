@@ -5,7 +5,7 @@ class rbl_test_random_models extends rbl_test_base;
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
     super.new(tb, apb, memory, scoreboard);
     name = "random_models";
-    seconds = 5.0;
+    seconds = 5.6;
     minimum_verdicts = 4;
   endfunction
 

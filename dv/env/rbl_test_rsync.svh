@@ -3,31 +3,33 @@
 class rbl_test_rsync extends rbl_test_base;
 
   int unsigned bpm;
+  rbl_ecg_mixed mixed;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                int unsigned bpm);
     super.new(tb, apb, memory, scoreboard);
     this.bpm = bpm;
     name = $sformatf("rsync_%0d", bpm);
-    seconds = 2.3 + 3.0 * 60.0 / bpm;
-    if (seconds < 4.0) seconds = 4.0;
+    seconds = 2.8 + 4.0 * 60.0 / bpm;
+    if (seconds < 4.5) seconds = 4.5;
     minimum_verdicts = 2;
+    mixed = new();
+    ecg = mixed;
   endfunction
 
-  // Alternate normal and wide beats at the fixed rate
+  // Narrow, wide, ventricular and biphasic complexes with the noise of the listed detector records
   virtual function void configure();
-    real rr = 60.0 / bpm;
-    real apexes[$];
-    rbl_ecg_source::beat_class_e kinds[$];
-    void'(ecg.randomize() with {
-      clean == 1;
-      r_amplitude_uv inside {[1200:2000]};
+    void'(mixed.randomize() with {
+      fixed_bpm == bpm;
+      r_amplitude_uv inside {[800:2000]};
     });
-    for (int i = 0; 0.2 + i * rr < seconds + 3.0; i++) begin
-      apexes.push_back(0.2 + i * rr + 0.0003 * i);
-      kinds.push_back(i % 2 ? rbl_ecg_source::BeatVentricular : rbl_ecg_source::BeatNormal);
-    end
-    script_beats(apexes, kinds);
+    mixed.seed = 32'h5400 + bpm;
+    mixed.set_noise(30, 800, 300, 50);
+    mixed.wide_share = 200;
+    mixed.ventricular_share = 200;
+    mixed.biphasic_share = 300;
+    mixed.plan(seconds + 1.0);
+    $display("test %s: %s", name, mixed.summary());
   endfunction
 
   virtual task scenario();
@@ -37,18 +39,47 @@ class rbl_test_rsync extends rbl_test_base;
     run_for(seconds);
   endtask
 
-  // Every pulse under 50 ms, all within one tick of each other
   virtual function bit extra_checks();
-    real minimum_ms, maximum_ms;
-    int unsigned matched;
-    measure_rsync(minimum_ms, maximum_ms, matched, 2.2);
-    $display("test %s: %0d R-sync pulses, latency %.3f to %.3f ms, jitter %.3f ms (bounds 50 ms and 1 tick)",
-             name, matched, minimum_ms, maximum_ms, maximum_ms - minimum_ms);
-    if (matched < 2) begin
-      $display("test %s: fewer than 2 R-sync pulses to measure", name);
+    return rsync_latency(2.8, ecg_time() - 0.1);
+  endfunction
+
+  // Latency in cycles from each R apex at the modulator input to the first rise within 60 ms after it
+  function bit rsync_latency(real from_s, real until_s);
+    real truth[$];
+    rbl_ecg_mixed::shape_e shapes[$];
+    longint low = 64'h7FFF_FFFF;
+    longint high = 0;
+    int pulses = 0;
+    int scored = 0;
+    int next = 0;
+
+    mixed.r_peaks(truth, until_s);
+    mixed.beat_shapes(shapes, until_s);
+    foreach (truth[k]) begin
+      longint apex = longint'(cycle_of_time(truth[k]));
+      longint latency = -1;
+      while (next < scoreboard.rsync_cycles.size() && scoreboard.rsync_cycles[next] < apex) next++;
+      if (next < scoreboard.rsync_cycles.size() && scoreboard.rsync_cycles[next] - apex < 491520)
+        latency = scoreboard.rsync_cycles[next] - apex;
+      if (truth[k] < from_s) continue;
+      scored++;
+      if (latency < 0) begin
+        $display("rsync: %s beat at %.4f s has no pulse", rbl_ecg_mixed::shape_name(shapes[k]), truth[k]);
+        continue;
+      end
+      pulses++;
+      if (latency < low) low = latency;
+      if (latency > high) high = latency;
+      $display("rsync: %s beat at %.4f s, pulse %0d cycles (%.3f ms) later", rbl_ecg_mixed::shape_name(shapes[k]),
+               truth[k], latency, latency / 8192.0);
+    end
+    $display("test %s: %0d of %0d beats with a pulse, latency %.3f to %.3f ms, spread %0d cycles (bounds 50 ms and 8192 cycles)",
+             name, pulses, scored, low / 8192.0, high / 8192.0, high - low);
+    if (pulses < 2 || 4 * pulses < 3 * scored) begin
+      $display("test %s: fewer than three quarters of the beats got a pulse", name);
       return 0;
     end
-    return maximum_ms < 50.0 && maximum_ms - minimum_ms <= 1.0;
+    return high < 409600 && high - low <= 8192;
   endfunction
 
 endclass

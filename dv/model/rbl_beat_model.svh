@@ -386,6 +386,8 @@ class rbl_beat_model;
     beat.search_back = slots[slot].fiducial.search_back;
     beat.late = slots[slot].fiducial.late;
     beat.pacer = slots[slot].fiducial.pacer;
+    beat.settling = slots[slot].fiducial.settling;
+    beat.fraction = slots[slot].fiducial.fraction;
     beat.no_model = slots[slot].verdict.no_model;
     beat.pause = slots[slot].pause;
     return beat;
@@ -399,9 +401,9 @@ class rbl_beat_model;
   endfunction
 
   static function string format_beat(beat_t b);
-    return $sformatf("tick %0d class %0d scores %0d/%0d/%0d/%0d/%0d margin %0d version %0d RR %0d/%0d/%0d quality %03x flags sb%0d late%0d pacer%0d nomodel%0d pause%0d",
+    return $sformatf("tick %0d class %0d scores %0d/%0d/%0d/%0d/%0d margin %0d version %0d RR %0d/%0d/%0d quality %03x flags sb%0d late%0d pacer%0d settling%0d nomodel%0d pause%0d fraction %0d",
                      b.tick, b.class_id, b.score[0], b.score[1], b.score[2], b.score[3], b.score[4], b.margin, b.version,
-                     b.pre_rr, b.post_rr, b.average_rr, b.quality, b.search_back, b.late, b.pacer, b.no_model, b.pause);
+                     b.pre_rr, b.post_rr, b.average_rr, b.quality, b.search_back, b.late, b.pacer, b.settling, b.no_model, b.pause, b.fraction);
   endfunction
 
 endclass

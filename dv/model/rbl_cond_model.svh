@@ -21,6 +21,7 @@ class rbl_cond_model;
   typedef struct {
     logic [31:0] coefficient[Sections][Coefficients];
     bit bypass[Sections];
+    bit mains_60;
   } bank_t;
 
   // Standard sections of the conditioning page, as data words
@@ -83,6 +84,12 @@ class rbl_cond_model;
         bank.coefficient[section][k] = Standard[section][value[section]][k];
       bank.bypass[section] = value[4 + section];
     end
+    bank.mains_60 = value[1];
+  endfunction
+
+  // Mains setting of the active bank, as mains_60_o gives it to the timing branch
+  function bit mains_60();
+    return active.mains_60;
   endfunction
 
   // Register side

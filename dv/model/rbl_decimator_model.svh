@@ -7,6 +7,11 @@ class rbl_decimator_model;
   localparam longint CicModulus = 64'd1 << CicWidth;
   localparam longint SampleMax = (64'd1 << (SampleWidth - 1)) - 1;
   localparam longint SampleMin = -(64'd1 << (SampleWidth - 1));
+  localparam int unsigned TimingTaps = 21;
+
+  // Timing branch coefficients, first half and centre, for 50 Hz and 60 Hz mains
+  localparam longint Timing50[11] = '{26214, 52429, 52429, 52429, 52429, 52429, 52429, 52429, 52429, 52429, 52426};
+  localparam longint Timing60[11] = '{-9403, 15997, 38255, 66823, 67975, 60667, 64414, 61745, 63916, 61996, 63806};
 
   static longint stage1_coef[Stage1Taps];
   static longint stage2_coef[Stage2Taps];
@@ -17,6 +22,7 @@ class rbl_decimator_model;
   longint comb_delay[NumLeads][4];
   longint cic_history[NumLeads][Stage1Taps];
   longint stage1_history[NumLeads][Stage2Taps];
+  longint tick_history[NumLeads][TimingTaps];
   longint bit_count;
   longint cic_count;
   longint stage1_count;
@@ -42,6 +48,7 @@ class rbl_decimator_model;
     longint sum2 = 0;
     int found1 = 0;
     int found2 = 0;
+    int found_timing = 0;
 
     void'($value$plusargs("fir_table=%s", path));
     file = $fopen(path, "r");
@@ -51,7 +58,7 @@ class rbl_decimator_model;
     end
 
     while ($fgets(line, file) > 0) begin
-      if (has_text(line, "end else")) stage = 1;
+      if (has_text(line, "end else")) stage++;
       if (!parse_entry(line, tap, value)) continue;
       if (stage == 0 && tap < Stage1Taps) begin
         stage1_coef[tap] = value;
@@ -59,14 +66,20 @@ class rbl_decimator_model;
       end else if (stage == 1 && tap < Stage2Taps) begin
         stage2_coef[tap] = value;
         found2++;
+      end else if (stage >= 2 && tap < TimingTaps) begin
+        // The timing sets are typed in from the decimator page, so compare the table with them
+        found_timing++;
+        if (value != timing_coefficient(stage == 3, tap))
+          $error("decimator model: timing tap %0d of set %0d is %0d in %s, %0d on the decimator page", tap,
+                 stage - 2, value, path, timing_coefficient(stage == 3, tap));
       end
     end
     $fclose(file);
 
     foreach (stage1_coef[k]) sum1 += stage1_coef[k];
     foreach (stage2_coef[k]) sum2 += stage2_coef[k];
-    if (found1 != Stage1Taps || found2 != Stage2Taps)
-      $error("decimator model: %0d and %0d taps read from %s", found1, found2, path);
+    if (found1 != Stage1Taps || found2 != Stage2Taps || found_timing != 2 * TimingTaps)
+      $error("decimator model: %0d, %0d and %0d taps read from %s", found1, found2, found_timing, path);
     if (sum1 != (64'd1 << 18) || sum2 != 9 * (64'd1 << 16))
       $error("decimator model: coefficient sums %0d and %0d differ from the documented ones", sum1, sum2);
     foreach (stage1_coef[k])
@@ -119,6 +132,7 @@ class rbl_decimator_model;
     end
     foreach (cic_history[lead, k]) cic_history[lead][k] = 0;
     foreach (stage1_history[lead, k]) stage1_history[lead][k] = 0;
+    foreach (tick_history[lead, k]) tick_history[lead][k] = 0;
     bit_count = 0;
     cic_count = 0;
     stage1_count = 0;
@@ -196,9 +210,48 @@ class rbl_decimator_model;
         saturated[lead] = 1'b1;
       end
       sample[lead] = sample_t'(value);
+      for (int k = TimingTaps - 1; k > 0; k--) tick_history[lead][k] = tick_history[lead][k-1];
+      tick_history[lead][0] = value;
     end
     tick_ready = 1'b1;
     return tick_ready;
+  endfunction
+
+  // Enter one tick sample directly, for detector-level tests
+  function void push_tick(dec_sample_t value);
+    foreach (tick_history[lead]) begin
+      for (int k = TimingTaps - 1; k > 0; k--) tick_history[lead][k] = tick_history[lead][k-1];
+      tick_history[lead][0] = longint'(value.sample[lead]);
+    end
+  endfunction
+
+  static function longint timing_coefficient(bit mains_60, int k);
+    int half = (k <= 10) ? k : TimingTaps - 1 - k;
+    return mains_60 ? Timing60[half] : Timing50[half];
+  endfunction
+
+  // Timing branch sample of the newest tick
+  function void timing(bit mains_60, output sample_t value[NumLeads]);
+    longint sum;
+    foreach (tick_history[lead]) begin
+      sum = 0;
+      for (int k = 0; k < TimingTaps; k++) sum += timing_coefficient(mains_60, k) * tick_history[lead][k];
+      sum = (sum + 524288) >>> 20;
+      if (sum > SampleMax) sum = SampleMax;
+      if (sum < SampleMin) sum = SampleMin;
+      value[lead] = sample_t'(sum);
+    end
+  endfunction
+
+  // Check the documented sums of the timing sets
+  static function bit timing_table_ok();
+    longint sum50 = 0;
+    longint sum60 = 0;
+    for (int k = 0; k < TimingTaps; k++) begin
+      sum50 += timing_coefficient(1'b0, k);
+      sum60 += timing_coefficient(1'b1, k);
+    end
+    return sum50 == (64'd1 << 20) && sum60 == (64'd1 << 20);
   endfunction
 
 endclass

@@ -9,15 +9,29 @@ class rbl_signal_model;
     dec_sample_t sample;
     cond_sample_t conditioned;
     bit conditioned_done;
+    sample_t timing_50[NumLeads];
+    sample_t timing_60[NumLeads];
+    bit mains_60;
+    int unsigned timing_wait;
   } pending_t;
+
+  typedef struct {
+    tick_t index;
+    sample_t sample[NumLeads];
+    bit mains_60;
+  } timing_t;
 
   // Bits from the last bit of a tick to its decimator strobe
   localparam int unsigned StrobeBits = 288 / ModClockDivide;
+
+  // Bits from the decimator strobe to the last capture before timing_valid_o
+  localparam int unsigned TimingBits = 68 / ModClockDivide;
 
   rbl_decimator_model decimator;
   rbl_cond_model cond;
   rbl_quality_model quality;
   rbl_qrs_model qrs;
+  rbl_pacer_model pacer;
 
   // Bits from the decimator strobe to the signal quality strobe
   int unsigned quality_lag_bits;
@@ -26,7 +40,7 @@ class rbl_signal_model;
   bit quality_on_strobe;
   cond_sample_t awaiting[$];
 
-  // Modulator-input time of tick 0 and the path delay, for beat matching
+  // Modulator-input time of tick 0 and the decimator delay, for matching fiducials to beats
   real tick_zero_s;
   real path_delay_ticks;
 
@@ -38,7 +52,11 @@ class rbl_signal_model;
   bit run;
   tick_t timebase;
   pending_t pending[$];
-  bit blank_next;
+  logic [NumLeads-1:0] last_usable;
+
+  // Timing sample latched for the detector's next tick
+  sample_t timing_latch[NumLeads];
+  bit mains_latch;
 
   // Expected outputs, popped by the scoreboard
   dec_sample_t dec_queue[$];
@@ -47,17 +65,22 @@ class rbl_signal_model;
   logic [NumLeads-1:0] usable_queue[$];
   fiducial_t fiducial_queue[$];
   tick_t decision_queue[$];
+  tick_t apex_queue[$];
   watermark_t watermark_queue[$];
   tick_t rsync_queue[$];
-  bit rsync_level_queue[$];
+  rbl_qrs_model::edge_t rsync_edge_queue[$];
+  timing_t timing_queue[$];
+  pacer_mark_t mark_queue[$];
+  blank_t blank_queue[$];
 
   function new();
     decimator = new();
     cond = new();
     quality = new();
     qrs = new();
+    pacer = new();
     quality_lag_bits = cond.latency_bits();
-    path_delay_ticks = 3999.0 / 512.0 + cond.group_delay_ticks();
+    path_delay_ticks = 3999.0 / 512.0;
     run = 1'b0;
     timebase = '0;
   endfunction
@@ -68,15 +91,19 @@ class rbl_signal_model;
     cond.reset();
     quality.reset();
     qrs.reset();
+    pacer.reset();
     pending.delete();
     awaiting.delete();
-    blank_next = 1'b0;
+    last_usable = '0;
+    foreach (timing_latch[lead]) timing_latch[lead] = '0;
+    mains_latch = 1'b0;
     if (!soft_reset) begin
       run = 1'b0;
       timebase = '0;
       cond.reset_registers();
       quality = new();
       qrs = new();
+      pacer = new();
     end
     collect();
   endfunction
@@ -85,11 +112,15 @@ class rbl_signal_model;
   function void set_run(bit value);
     pending_t kept[$];
 
-    // Drop passes that have not reached the decimator strobe
+    // Drop passes that have not reached the decimator strobe, and timing passes under way
     if (!value) begin
       decimator.clear();
+      pacer.start_run();
       foreach (pending[i])
-        if (pending[i].conditioned_done) kept.push_back(pending[i]);
+        if (pending[i].conditioned_done) begin
+          pending[i].timing_wait = 0;
+          kept.push_back(pending[i]);
+        end
       pending = kept;
     end
     run = value;
@@ -145,11 +176,28 @@ class rbl_signal_model;
 
   function void set_lead_enable(logic [NumLeads-1:0] value);
     qrs.lead_enable = value;
+    pacer.lead_enable = value;
   endfunction
 
-  // Blank the next tick at the detector
-  function void set_blank(bit value);
-    blank_next = value;
+  function void set_polarity_mode(logic [2*NumLeads-1:0] value);
+    qrs.polarity_mode = value;
+  endfunction
+
+  function void set_pacer_enable(bit value);
+    pacer.enable = value;
+  endfunction
+
+  function void set_pacer_slope(logic [15:0] value);
+    pacer.slope_threshold = value;
+  endfunction
+
+  function void set_pacer_width(logic [7:0] shortest, logic [7:0] longest);
+    pacer.width_min = shortest;
+    pacer.width_max = longest;
+  endfunction
+
+  function void set_pacer_blank(logic [7:0] value);
+    pacer.blank_length = value;
   endfunction
 
   // Take one captured modulator bit per lead. Call set_run, the register
@@ -163,13 +211,18 @@ class rbl_signal_model;
 
     // Advance ticks in flight
     foreach (pending[i]) begin
+      if (pending[i].timing_wait != 0) begin
+        pending[i].timing_wait--;
+        if (pending[i].timing_wait == 0) emit_timing(pending[i]);
+      end
       if (pending[i].wait_bits != 0) pending[i].wait_bits--;
       if (pending[i].wait_bits == 0 && !pending[i].conditioned_done) begin
         condition(pending[i]);
         pending[i].wait_bits = quality_on_strobe ? 0 : quality_lag_bits;
       end
     end
-    while (pending.size() != 0 && pending[0].conditioned_done && pending[0].wait_bits == 0) begin
+    while (pending.size() != 0 && pending[0].conditioned_done && pending[0].wait_bits == 0 &&
+           pending[0].timing_wait == 0) begin
       if (quality_on_strobe) awaiting.push_back(pending[0].conditioned);
       else finish(pending[0].conditioned, lead_off);
       void'(pending.pop_front());
@@ -184,8 +237,29 @@ class rbl_signal_model;
       entry.wait_bits = StrobeBits;
       entry.conditioned_done = 1'b0;
       entry.conditioned = '0;
+      entry.timing_wait = 0;
+      decimator.timing(1'b0, entry.timing_50);
+      decimator.timing(1'b1, entry.timing_60);
       pending.push_back(entry);
     end
+
+    // Pacer detector at the CIC strobe, with the timebase and usable leads of that cycle
+    if (cic_ready && pacer.push(decimator.cic_value, timebase, last_usable)) begin
+      mark_queue.push_back(pacer.marks.pop_front());
+      blank_queue.push_back(pacer.blanks.pop_front());
+      qrs.set_window(pacer.window);
+    end
+  endfunction
+
+  // Timing branch sample, with the mains setting of the tick's conditioning pass
+  function void emit_timing(pending_t entry);
+    timing_t timing;
+    timing.index = entry.conditioned.index;
+    timing.mains_60 = entry.mains_60;
+    foreach (timing.sample[lead]) timing.sample[lead] = entry.mains_60 ? entry.timing_60[lead] : entry.timing_50[lead];
+    timing_queue.push_back(timing);
+    timing_latch = timing.sample;
+    mains_latch = timing.mains_60;
   endfunction
 
   // Mark the signal quality strobe of the oldest conditioned tick, after the bits of that cycle
@@ -202,6 +276,8 @@ class rbl_signal_model;
     dec_queue.push_back(entry.sample);
     entry.conditioned = cond.process(entry.sample, timebase);
     entry.conditioned_done = 1'b1;
+    entry.mains_60 = cond.mains_60();
+    entry.timing_wait = TimingBits;
     timebase++;
     cond_queue.push_back(entry.conditioned);
   endfunction
@@ -211,10 +287,10 @@ class rbl_signal_model;
     tick_bus_t bus;
     logic [NumLeads-1:0] usable;
     bus = quality.process(conditioned, lead_off, usable);
+    last_usable = usable;
     tick_queue.push_back(bus);
     usable_queue.push_back(usable);
-    qrs.process(bus, usable, blank_next);
-    blank_next = 1'b0;
+    qrs.process(bus, usable, timing_latch, mains_latch);
     collect();
   endfunction
 
@@ -222,9 +298,10 @@ class rbl_signal_model;
   function void collect();
     while (qrs.fiducials.size() != 0) fiducial_queue.push_back(qrs.fiducials.pop_front());
     while (qrs.decision_ticks.size() != 0) decision_queue.push_back(qrs.decision_ticks.pop_front());
+    while (qrs.apex_ticks.size() != 0) apex_queue.push_back(qrs.apex_ticks.pop_front());
     while (qrs.watermarks.size() != 0) watermark_queue.push_back(qrs.watermarks.pop_front());
     while (qrs.rsync_starts.size() != 0) rsync_queue.push_back(qrs.rsync_starts.pop_front());
-    while (qrs.rsync_levels.size() != 0) rsync_level_queue.push_back(qrs.rsync_levels.pop_front());
+    while (qrs.rsync_edges.size() != 0) rsync_edge_queue.push_back(qrs.rsync_edges.pop_front());
   endfunction
 
   // Expected tick of a modulator-input time
@@ -295,14 +372,12 @@ class rbl_signal_model;
     entry.sample = sample;
     entry.wait_bits = 0;
     entry.conditioned_done = 1'b0;
+    decimator.push_tick(sample);
+    decimator.timing(1'b0, entry.timing_50);
+    decimator.timing(1'b1, entry.timing_60);
     condition(entry);
+    emit_timing(entry);
     finish(entry.conditioned, lead_off);
-  endfunction
-
-  // Feed one conditioned sample directly, skipping the decimator and filters
-  function void push_conditioned(cond_sample_t sample, logic [NumLeads-1:0] lead_off = '0);
-    cond_queue.push_back(sample);
-    finish(sample, lead_off);
   endfunction
 
 endclass

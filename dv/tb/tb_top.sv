@@ -32,6 +32,7 @@ module tb_top;
     tb.memory_rst_n = 1;
     tb.mod_data = '0;
     tb.lead_off = '0;
+    axi_if.rsp = '0;
     #1;
     tb.rst_n = 0;
     tb.memory_rst_n = 0;
@@ -77,8 +78,13 @@ module tb_top;
   int unsigned reset_low_cycles;
   logic [RingIndexWidth-1:0] head_seen = '0;
 
+  // Run the testbench work of every cycle from this one static block, to avoid the scheduling
+  // cost of class tasks that wait on each clock edge
   always @(negedge clk) if (scoreboard != null) begin
     scoreboard.cycle = cycle;
+
+    // Memory responses for the next rising edge
+    axi_if.rsp = memory.respond(axi_if.req, axi_if.rst_n);
 
     // Resets
     if (tb.rst_n !== 1'b1) begin
@@ -105,6 +111,16 @@ module tb_top;
       if (dut.reg2hw.drain && !drain_seen) scoreboard.beat.abort_load();
       drain_seen = dut.reg2hw.drain;
       if (dut.reg2hw.model_load) scoreboard.load_started();
+
+      // Modulator bits, at the first falling edge after mod_clk_o rises
+      if (mod_clk_seen !== 1'b1 && tb.mod_clk === 1'b1 && test != null) begin
+        logic [NumLeads-1:0] bits;
+        logic [NumLeads-1:0] lead_off;
+        if (test.next_bits(bits, lead_off)) begin
+          tb.mod_data = bits;
+          tb.lead_off = lead_off;
+        end
+      end
 
       // Captured modulator bits
       if (mod_clk_seen === 1'b1 && tb.mod_clk === 1'b0) begin
@@ -190,10 +206,23 @@ module tb_top;
         rsync = new(tb, apb, memory, scoreboard, bpm);
         test = rsync;
       end
+      "pacer_corners", "lead_off_window", "pacer_record": begin
+        rbl_test_pacer pacer;
+        pacer = new(tb, apb, memory, scoreboard,
+                    name == "pacer_corners" ? rbl_test_pacer::PacerCorners :
+                    name == "lead_off_window" ? rbl_test_pacer::PacerLeadOffWindow : rbl_test_pacer::PacerRecord);
+        test = pacer;
+      end
       "early_window": begin
         rbl_test_early_window early;
         early = new(tb, apb, memory, scoreboard);
         test = early;
+      end
+      "budget_edge", "budget_random": begin
+        rbl_test_budget budget;
+        budget = new(tb, apb, memory, scoreboard,
+                     name == "budget_edge" ? rbl_test_budget::BudgetEdge : rbl_test_budget::BudgetRandom);
+        test = budget;
       end
       "hard_reset", "soft_reset": begin
         rbl_test_resets resets;
@@ -201,12 +230,14 @@ module tb_top;
         test = resets;
       end
       default: begin
-        $display("TEST FAILED: unknown test %s", name);
-        $finish;
+        test = rbl_test_records::create(name, tb, apb, memory, scoreboard);
+        if (test == null) begin
+          $display("TEST FAILED: unknown test %s", name);
+          $finish;
+        end
       end
     endcase
     fork
-      memory.run();
       begin
         repeat (max_cycles) @(posedge clk);
         $display("TEST FAILED: %0d cycles passed", max_cycles);

@@ -5,11 +5,13 @@ module tb_signal_model;
 
   `include "rbl_modulator.svh"
   `include "rbl_ecg_source.svh"
+  `include "rbl_ecg_mixed.svh"
   `include "rbl_apb_driver.svh"
   `include "rbl_decimator_model.svh"
   `include "rbl_cond_model.svh"
   `include "rbl_quality_model.svh"
   `include "rbl_qrs_model.svh"
+  `include "rbl_pacer_model.svh"
   `include "rbl_signal_model.svh"
   `include "rbl_cond_reference.svh"
 
@@ -569,7 +571,7 @@ module tb_signal_model;
       model = new();
       model.set_run(1'b1);
       model.tick_zero_s = 0.0;
-      model.path_delay_ticks = model.cond.group_delay_ticks();
+      model.path_delay_ticks = 0.0;
       void'($value$plusargs("trace_from=%d", model.qrs.trace_from));
       void'($value$plusargs("trace_to=%d", model.qrs.trace_to));
       for (int tick = 0; tick < seconds * 1000; tick++) begin
@@ -715,37 +717,50 @@ module tb_signal_model;
     check(fixed.cond_queue.size() == 8 + 12 + 14, $sformatf("timing: %0d ticks, expected 34", fixed.cond_queue.size()));
   endtask
 
-  // R-sync latency from the R apex at the modulator input, through the whole model
+  // R-sync latency from the R apex at the modulator input, through the whole model, on mixed complexes
   task automatic test_rsync();
     int rates[4] = '{30, 60, 120, 240};
     int seconds = 14;
-    real overall_low = 1.0;
-    real overall_high = 0.0;
+    longint overall_low = 64'h7FFF_FFFF;
+    longint overall_high = 0;
 
     void'($value$plusargs("seconds=%d", seconds));
     foreach (rates[r]) begin
-      rbl_ecg_source source = new();
+      rbl_ecg_mixed source = new();
       rbl_signal_model model = new();
       rbl_modulator modulators[3];
       real value[3];
       real truth[$];
-      rbl_ecg_source::beat_class_e classes[$];
+      rbl_ecg_mixed::shape_e shapes[$];
       logic [NumLeads-1:0] bits;
-      real low = 1.0;
-      real high = 0.0;
-      int pulses = 0;
+      longint rises[$];
+      longint low;
+      longint high;
+      int pulses;
+      int unpulsed;
       int ok;
 
-      ok = source.randomize() with {
-        clean == 0;
-        noise_uv <= 15;
-        pacer_permille == 0;
-        fixed_bpm == rates[r];
-        wide_permille == 500;
-      };
+      ok = source.randomize() with {fixed_bpm == rates[r]; r_amplitude_uv inside {[800:2000]};};
       check(ok, "ecg source randomize failed");
+      source.set_noise(20 + 10 * r, 400 + 200 * r, 200 + 100 * r, (r % 2) ? 60 : 50);
+      if ($test$plusargs("clean")) source.set_noise(0, 0, 0, 50);
+      source.bare = $test$plusargs("bare");
+      if ($test$plusargs("narrow")) begin
+        source.wide_share = 0;
+        source.ventricular_share = 0;
+        source.biphasic_share = 0;
+      end
+      source.plan(seconds);
       $display("rsync: %0d bpm, %s", rates[r], source.describe());
+      $display("rsync: %0d bpm, %s", rates[r], source.summary());
       foreach (modulators[lead]) modulators[lead] = new();
+      model.qrs.trace_fits = $test$plusargs("fits");
+      void'($value$plusargs("trace_from=%d", model.qrs.trace_from));
+      void'($value$plusargs("trace_to=%d", model.qrs.trace_to));
+      if (source.mains_hz == 60) begin
+        model.set_cond_select(7'h03);
+        model.commit();
+      end
       model.set_run(1'b1);
       for (longint n = 0; n < longint'(seconds) * 512000; n++) begin
         source.sample(n * BitPeriod, value);
@@ -753,44 +768,66 @@ module tb_signal_model;
         model.push_bits(bits, '0);
       end
 
-      // Rise of tick k: its last bit, the decimator strobe, conditioning, quality and detector stages
-      source.r_peaks(truth, seconds);
-      source.r_peak_classes(classes, seconds);
-      foreach (model.rsync_queue[i]) begin
-        real rise = (512.0 * model.rsync_queue[i] + 511.0) * BitPeriod + (288 + 120 + 1 + 6) / 8192000.0;
-        real best = 1.0;
-        int nearest = 0;
-        if (rise > seconds - 0.1) continue;
-        foreach (truth[k])
-          if (rise - truth[k] >= 0.0 && rise - truth[k] < best) begin
-            best = rise - truth[k];
-            nearest = k;
-          end
-        $display("rsync: %0d bpm, %s beat at %.4f s, pulse at tick %0d, %.3f ms later", rates[r],
-                 classes[nearest] == rbl_ecg_source::BeatVentricular ? "wide" : "narrow", truth[nearest],
-                 model.rsync_queue[i], best * 1.0e3);
-        if (best < low) low = best;
-        if (best > high) high = best;
-        pulses++;
-      end
-      $display("rsync: %0d bpm, %0d pulses, latency %.3f to %.3f ms", rates[r], pulses, low * 1.0e3, high * 1.0e3);
-      check(pulses >= (seconds - 3) * rates[r] / 60 - 1, $sformatf("rsync: only %0d pulses at %0d bpm", pulses, rates[r]));
+      // Rise cycle of an edge at tick k: the strobe 288 + 121 cycles after bit 512 k + 511, then 28 plus the offset
+      foreach (model.rsync_edge_queue[i])
+        if (model.rsync_edge_queue[i].level)
+          rises.push_back((512 * longint'(model.rsync_edge_queue[i].tick) + 511) * 16 + 288 + 121 + 28 +
+                          model.rsync_edge_queue[i].offset);
+      source.r_peaks(truth, seconds - 0.1);
+      source.beat_shapes(shapes, seconds - 0.1);
+      measure_latency(truth, shapes, rises, 2.8, low, high, pulses, unpulsed);
+      $display("rsync: %0d bpm, %0d pulses, %0d beats without a pulse, latency %.3f to %.3f ms, spread %0d cycles",
+               rates[r], pulses, unpulsed, low / 8192.0, high / 8192.0, high - low);
+      check(pulses > 0 && 4 * pulses >= 3 * (pulses + unpulsed), $sformatf(
+            "rsync: only %0d of %0d beats got a pulse at %0d bpm", pulses, pulses + unpulsed, rates[r]));
       if (low < overall_low) overall_low = low;
       if (high > overall_high) overall_high = high;
     end
-    $display("rsync: latency %.3f to %.3f ms over every rate", overall_low * 1.0e3, overall_high * 1.0e3);
-    check(overall_high < 0.050, "rsync: latency reaches 50 ms");
-    check(overall_high - overall_low <= 0.001, "rsync: jitter exceeds one tick");
+    $display("rsync: latency %.3f to %.3f ms over every rate, spread %0d cycles (bound 8192)", overall_low / 8192.0,
+             overall_high / 8192.0, overall_high - overall_low);
+    check(overall_high < 409600, "rsync: latency reaches 50 ms");
+    check(overall_high - overall_low <= 8192, "rsync: spread exceeds one sample");
   endtask
+
+  // Latency in cycles of the first rise within 60 ms after each R apex, from a time on
+  function automatic void measure_latency(real truth[$], rbl_ecg_mixed::shape_e shapes[$], longint rises[$],
+                                          real from_s, output longint low, output longint high,
+                                          output int pulses, output int unpulsed);
+    int next = 0;
+    low = 64'h7FFF_FFFF;
+    high = 0;
+    pulses = 0;
+    unpulsed = 0;
+    foreach (truth[k]) begin
+      longint apex = longint'(truth[k] * 8192000.0);
+      longint latency = -1;
+      while (next < rises.size() && rises[next] < apex) next++;
+      if (next < rises.size() && rises[next] - apex < 491520) latency = rises[next] - apex;
+      if (truth[k] < from_s) continue;
+      if (latency < 0) begin
+        unpulsed++;
+        $display("rsync: %s beat at %.4f s has no pulse", rbl_ecg_mixed::shape_name(shapes[k]), truth[k]);
+        continue;
+      end
+      pulses++;
+      if (latency < low) low = latency;
+      if (latency > high) high = latency;
+      $display("rsync: %s beat at %.4f s, pulse %.3f ms later", rbl_ecg_mixed::shape_name(shapes[k]), truth[k],
+               latency / 8192.0);
+    end
+  endfunction
 
   // Rules that every detector output must obey
   function automatic void check_detector_rules(rbl_signal_model model);
     int rsync_index = 0;
     int late = 0;
     int search_back = 0;
+    int flagged = 0;
     foreach (model.fiducial_queue[i]) begin
       fiducial_t fiducial = model.fiducial_queue[i];
       tick_t decision = model.decision_queue[i];
+      tick_t apex = model.apex_queue[i];
+      check(fiducial.tick == apex - 10, "fiducial ten ticks before its timing apex");
       if (i > 0)
         check(fiducial.tick >= model.fiducial_queue[i-1].tick + RefractoryFloor, $sformatf(
               "fiducials %0d and %0d closer than the refractory floor",
@@ -799,15 +836,16 @@ module tb_signal_model;
               ));
       if (fiducial.late) late++;
       if (fiducial.search_back) search_back++;
-      if (!fiducial.search_back && !fiducial.late) begin
-        check(
-            rsync_index < model.rsync_queue.size() && model.rsync_queue[rsync_index] == fiducial.tick + 24,
-            $sformatf("no R-sync 24 ticks after fiducial %0d", fiducial.tick));
+      if (fiducial.pacer || fiducial.settling) flagged++;
+      if (fiducial.search_back || fiducial.late)
+        check(fiducial.fraction == 0, $sformatf("fiducial %0d: fraction without a fit", fiducial.tick));
+      if (!fiducial.search_back && !fiducial.late && !fiducial.pacer && !fiducial.settling) begin
+        check(rsync_index < model.rsync_queue.size() && model.rsync_queue[rsync_index] == apex + model.qrs.delay_value() - 1,
+              $sformatf("no R-sync D - 1 ticks after timing apex %0d", apex));
         rsync_index++;
       end
       if (!fiducial.search_back)
-        check(decision >= fiducial.tick + ConfirmTicks, $sformatf(
-              "decision %0d too early for %0d", decision, fiducial.tick));
+        check(decision >= apex + ConfirmTicks, $sformatf("decision %0d too early for %0d", decision, apex));
     end
     check(rsync_index == model.rsync_queue.size(), "R-sync pulses without a fiducial");
     foreach (model.watermark_queue[i])
@@ -815,9 +853,339 @@ module tb_signal_model;
       check(model.watermark_queue[i].watermark > model.watermark_queue[i-1].watermark,
             "watermark must rise");
     $display(
-        "qrs: %0d fiducials, %0d late, %0d search-back, %0d R-sync pulses, %0d watermark updates",
-        model.fiducial_queue.size(), late, search_back, model.rsync_queue.size(),
+        "qrs: %0d fiducials, %0d late, %0d search-back, %0d paced or settling, %0d R-sync pulses, %0d watermark updates",
+        model.fiducial_queue.size(), late, search_back, flagged, model.rsync_queue.size(),
         model.watermark_queue.size());
+  endfunction
+
+  // Timing branch FIR on directed ticks, then through the signal model with a mains commit
+  task automatic test_timing_branch();
+    rbl_decimator_model decimator = new();
+    sample_t value[NumLeads];
+    longint impulse = 64'd1 << 20;
+
+    $display("timing branch: coefficient sums, impulse response and DC");
+    check(rbl_decimator_model::timing_table_ok(), "timing branch sets must each sum to 2^20");
+    for (int mains = 0; mains < 2; mains++) begin
+      decimator.clear();
+      for (int t = 0; t < 30; t++) begin
+        for (int k = 20; k > 0; k--)
+          foreach (decimator.tick_history[lead]) decimator.tick_history[lead][k] = decimator.tick_history[lead][k-1];
+        decimator.tick_history[0][0] = (t == 3) ? impulse : 0;
+        decimator.tick_history[1][0] = 1000000;
+        decimator.tick_history[2][0] = (t == 3) ? -impulse : 0;
+        decimator.timing(mains[0], value);
+        if (t >= 3 && t <= 23) begin
+          check(value[0] == rbl_decimator_model::timing_coefficient(mains[0], t - 3), $sformatf(
+                "timing impulse at tap %0d gives %0d, mains %0d", t - 3, value[0], mains));
+          check(value[2] == -rbl_decimator_model::timing_coefficient(mains[0], t - 3), "timing negative impulse");
+        end else check(value[0] == 0 && value[2] == 0, "timing impulse outside the taps");
+        if (t >= 20) check(value[1] == 1000000, $sformatf("timing DC gives %0d", value[1]));
+      end
+    end
+
+    // Clamp at the rails without a flag
+    decimator.clear();
+    foreach (decimator.tick_history[lead, k]) decimator.tick_history[lead][k] = (lead == 0) ? 8388607 : -8388608;
+    decimator.timing(1'b1, value);
+    check(value[0] == 8388607 && value[1] == -8388608, "timing branch clamp");
+
+    // Mains rejection of the 50 Hz set and the delay of ten ticks
+    begin
+      real worst = 0.0;
+      decimator.clear();
+      for (int t = 0; t < 200; t++) begin
+        for (int k = 20; k > 0; k--)
+          foreach (decimator.tick_history[lead]) decimator.tick_history[lead][k] = decimator.tick_history[lead][k-1];
+        decimator.tick_history[0][0] = longint'(1.0e6 * $sin(6.283185307179586 * 50.0 * t * 1.0e-3));
+        decimator.tick_history[1][0] = longint'(1.0e6 * $sin(6.283185307179586 * 150.0 * t * 1.0e-3));
+        decimator.tick_history[2][0] = (t >= 50 && t <= 70) ? longint'(1.0e6 * (1.0 - absolute(t - 60) / 10.0)) : 0;
+        decimator.timing(1'b0, value);
+        if (t > 25 && absolute(value[0]) > worst) worst = absolute(value[0]);
+        if (t > 25 && absolute(value[1]) > worst) worst = absolute(value[1]);
+        if (t == 70) check(value[2] > 0, "timing branch delay");
+      end
+      $display("timing branch: 50 and 150 Hz at 1e6 LSB leave at most %.0f LSB", worst);
+      check(worst <= 4.0, "timing branch must reject 50 Hz and its harmonics");
+    end
+
+    // Through the signal model: one sample per tick, mains setting from the commit of that tick
+    begin
+      rbl_signal_model model = new();
+      rbl_modulator modulators[3];
+      logic [NumLeads-1:0] bits;
+      real level[3];
+      int checked = 0;
+      foreach (modulators[lead]) modulators[lead] = new();
+      model.set_run(1'b1);
+      for (int n = 0; n < 512 * 60; n++) begin
+        foreach (level[lead]) level[lead] = 0.3 * $sin(6.283185307179586 * (2.0 + lead) * n * BitPeriod);
+        foreach (bits[lead]) bits[lead] = modulators[lead].step(level[lead]);
+        if (n == 512 * 30 + 100) begin
+          model.set_cond_select(7'h03);
+          model.commit();
+        end
+        model.push_bits(bits, '0);
+      end
+      $display("timing branch: %0d timing samples, %0d conditioned ticks", model.timing_queue.size(), model.cond_queue.size());
+      check(model.timing_queue.size() == model.cond_queue.size() && model.timing_queue.size() >= 58,
+            "timing branch gives one sample per tick");
+      foreach (model.timing_queue[i]) begin
+        check(model.timing_queue[i].index == model.cond_queue[i].index, "timing sample index");
+        check(model.timing_queue[i].mains_60 == (model.timing_queue[i].index >= 30), $sformatf(
+              "tick %0d timing mains flag %0d", model.timing_queue[i].index, model.timing_queue[i].mains_60));
+        checked++;
+      end
+      check(checked > 0, "timing branch samples compared");
+    end
+  endtask
+
+  // Pacer detector rules on hand-built CIC samples
+  task automatic test_pacer();
+    rbl_pacer_model pacer;
+    longint value[NumLeads];
+    int marks;
+
+    $display("pacer: guard, width limits, hold, gather, leads, rails, windows");
+
+    // Rectangle of 5 samples on lead 0 after the guard
+    pacer = new();
+    marks = run_pulses(pacer, '{100}, '{5}, 5000, 3'b001, 3'b111, 200);
+    check(marks == 1, $sformatf("pacer: one pulse gives %0d marks", marks));
+    if (pacer.marks.size() == 1) begin
+      check(pacer.marks[0].tick == 1006 && pacer.marks[0].phase == 4 && pacer.marks[0].leads == 3'b001,
+            $sformatf("pacer: mark tick %0d phase %0d leads %b", pacer.marks[0].tick, pacer.marks[0].phase, pacer.marks[0].leads));
+      check(pacer.blanks[0].energy.first == 1009 && pacer.blanks[0].energy.last == 1032 &&
+            pacer.blanks[0].timing.first == 1009 && pacer.blanks[0].timing.last == 1052, "pacer: blanking window");
+    end
+    check(pacer.count == 1, "pacer: count");
+
+    // Guard at the start of a run, and a slope too small
+    pacer = new();
+    check(run_pulses(pacer, '{40}, '{5}, 5000, 3'b001, 3'b111, 200) == 0, "pacer: guard of 64 samples");
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{5}, 1800, 3'b001, 3'b111, 200) == 0, "pacer: slope must exceed the threshold");
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{5}, 1801, 3'b001, 3'b111, 200) == 1, "pacer: slope of threshold plus one");
+
+    // Width limits: 36 is the longest, 37 disarms
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{36}, 5000, 3'b001, 3'b111, 300) == 1, "pacer: width 36 detected");
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{37}, 5000, 3'b001, 3'b111, 300) == 0, "pacer: width 37 rejected");
+    pacer = new();
+    pacer.width_max = 8'd200;
+    check(run_pulses(pacer, '{100}, '{40}, 5000, 3'b001, 3'b111, 300) == 1, "pacer: longest used as 40");
+    pacer = new();
+    pacer.width_max = 8'd200;
+    check(run_pulses(pacer, '{100}, '{41}, 5000, 3'b001, 3'b111, 300) == 0, "pacer: width 41 rejected");
+    pacer = new();
+    pacer.width_min = 8'd3;
+    check(run_pulses(pacer, '{100}, '{2}, 5000, 3'b001, 3'b111, 300) == 0, "pacer: width below the shortest");
+    pacer = new();
+    pacer.width_min = 8'd3;
+    pacer.width_max = 8'd2;
+    check(run_pulses(pacer, '{100}, '{3}, 5000, 3'b001, 3'b111, 300) == 0, "pacer: empty width range");
+
+    // Hold: the next pulse arms 49 samples after the first hit at the earliest
+    pacer = new();
+    check(run_pulses(pacer, '{100, 150}, '{5, 5}, 5000, 3'b001, 3'b111, 300) == 1, "pacer: pulse inside the hold");
+    pacer = new();
+    check(run_pulses(pacer, '{100, 154}, '{5, 5}, 5000, 3'b001, 3'b111, 300) == 2, "pacer: pulse after the hold");
+    if (pacer.blanks.size() == 2)
+      check(pacer.blanks[1].energy.first == 1009 && pacer.blanks[1].energy.last == 1035, $sformatf(
+            "pacer: overlapping window extended to %0d..%0d", pacer.blanks[1].energy.first, pacer.blanks[1].energy.last));
+
+    // Leads of a gather, earliest onset
+    pacer = new();
+    marks = run_pulses(pacer, '{100}, '{5}, 5000, 3'b011, 3'b111, 200, 1);
+    check(marks == 1 && pacer.marks[0].leads == 3'b011 && pacer.marks[0].phase == 4, "pacer: two leads, one mark");
+
+    // Lead not usable, detector disabled
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{5}, 5000, 3'b001, 3'b110, 200) == 0, "pacer: unusable lead");
+    pacer = new();
+    pacer.enable = 1'b0;
+    check(run_pulses(pacer, '{100}, '{5}, 5000, 3'b001, 3'b111, 200) == 0, "pacer: disabled");
+
+    // Rail: a railed sample and the 64 after it are never used
+    pacer = new();
+    check(run_pulses(pacer, '{100, 180}, '{5, 5}, 600000, 3'b001, 3'b111, 300) == 0, "pacer: railed pulse");
+    pacer = new();
+    check(run_pulses(pacer, '{100, 180}, '{5, 5}, 510000, 3'b001, 3'b111, 300) == 2, "pacer: pulse just below the rail");
+  endtask
+
+  // Drive rectangle pulses on some leads, lead 1 one sample late when asked; returns the mark count
+  function automatic int run_pulses(rbl_pacer_model pacer, int starts[$], int widths[$], longint height,
+                                    logic [NumLeads-1:0] leads, logic [NumLeads-1:0] usable, int samples,
+                                    int lag = 0);
+    longint value[NumLeads];
+    int marks = 0;
+    for (int n = 0; n < samples; n++) begin
+      foreach (value[lead]) begin
+        int shift = (lead == 1) ? lag : 0;
+        value[lead] = 0;
+        foreach (starts[p])
+          if (leads[lead] && n >= starts[p] + shift && n < starts[p] + shift + widths[p]) value[lead] = height;
+      end
+      if (pacer.push(value, tick_t'(1000 + n / 16), usable)) marks++;
+    end
+    return marks;
+  endfunction
+
+  // Mixed source: apex placement, shapes and spikes
+  task automatic test_ecg_mixed();
+    rbl_ecg_mixed source = new();
+    rbl_ecg_mixed::shape_e shapes[$];
+    real apexes[$];
+    int ok;
+    real worst = 0.0;
+
+    ok = source.randomize() with {clean == 1; fixed_bpm == 0; mean_rr_ms inside {[600:900]};};
+    check(ok, "mixed source randomize failed");
+    source.wide_share = 200;
+    source.ventricular_share = 200;
+    source.biphasic_share = 300;
+    source.paced_share = 100;
+    source.no_capture_share = 30;
+    source.on_t_share = 30;
+    source.refractory_share = 30;
+    source.plan(60.0);
+    source.r_peaks(apexes, 60.0);
+    source.beat_shapes(shapes, 60.0);
+    $display("ecg mixed: %s", source.summary());
+    check(apexes.size() == shapes.size() && apexes.size() > 50, "mixed source beat count");
+
+    // The apex is the largest value of the R wave's sign on its largest lead
+    foreach (apexes[i]) begin
+      int strongest = 0;
+      real sign;
+      real at_apex;
+      for (int lead = 1; lead < 3; lead++)
+        if (absolute(source.beats[i].waves[0].amplitude[lead]) > absolute(source.beats[i].waves[0].amplitude[strongest])) strongest = lead;
+      sign = (source.beats[i].waves[0].amplitude[strongest] < 0.0) ? -1.0 : 1.0;
+      at_apex = sign * source.clean_value(strongest, i, apexes[i]);
+      for (int step = -50; step <= 50; step++) begin
+        real time_s = apexes[i] + step * 2.0e-4;
+        if (absolute(time_s - source.beats[i].waves[0].center) > 1.2 * source.beats[i].waves[0].sigma) continue;
+        if (sign * source.clean_value(strongest, i, time_s) > at_apex + 1.0e-9) begin
+          check(1'b0, $sformatf("mixed source beat %0d apex at %.4f s is not the largest", i, apexes[i]));
+          break;
+        end
+      end
+      if (absolute(apexes[i] - source.beats[i].waves[0].center) > worst) worst = absolute(apexes[i] - source.beats[i].waves[0].center);
+      if (i > 0) check(apexes[i] - apexes[i-1] > 0.2, "mixed source RR below 200 ms");
+    end
+    $display("ecg mixed: %0d beats, apex at most %.2f ms from the R wave centre", apexes.size(), worst * 1.0e3);
+
+    // Spikes: widths, amplitudes and charge of the recharge tail
+    foreach (source.spikes[i]) begin
+      real largest = 0.0;
+      foreach (source.spikes[i].amplitude[lead])
+        if (absolute(source.spikes[i].amplitude[lead]) > largest) largest = absolute(source.spikes[i].amplitude[lead]);
+      check(source.spikes[i].width >= 0.99e-4 && source.spikes[i].width <= 2.0e-3, "mixed source spike width");
+      check(largest >= source.scale(source.spike_min_uv) * 0.999 && largest <= source.scale(source.spike_max_uv) * 1.001,
+            $sformatf("mixed source spike amplitude %.4f", largest));
+    end
+    check(source.spikes.size() > 5, "mixed source gave too few spikes");
+  endtask
+
+  // Spikes through the modulators and the pacer model: one mark per spike, none elsewhere
+  task automatic test_pacer_chain();
+    rbl_ecg_mixed source = new();
+    rbl_signal_model model = new();
+    rbl_modulator modulators[3];
+    real value[3];
+    logic [NumLeads-1:0] bits;
+    int seconds = 30;
+    int missed;
+    int false_marks;
+    int ok;
+
+    void'($value$plusargs("seconds=%d", seconds));
+    ok = source.randomize() with {clean == 0; noise_uv <= 20; mains_uv <= 100; fixed_bpm == 0;};
+    check(ok, "mixed source randomize failed");
+    source.paced_share = 400;
+    source.no_capture_share = 50;
+    source.on_t_share = 60;
+    source.refractory_share = 60;
+    source.spike_min_uv = 1250.0;
+    void'($value$plusargs("paced=%d", source.paced_share));
+    source.plan(seconds);
+    if (!$test$plusargs("quiet")) begin
+      source.add_noise_burst(0, 5.0, 7.0, 100.0);
+      source.add_noise_burst(1, 12.0, 13.5, 100.0);
+      source.set_lead_off(2, 20.0, 1.0, 20.6);
+    end else source.spikes.delete();
+    $display("pacer chain: %s", source.describe());
+    $display("pacer chain: %s", source.summary());
+    foreach (modulators[lead]) modulators[lead] = new();
+    model.set_run(1'b1);
+    for (longint n = 0; n < longint'(seconds) * 512000; n++) begin
+      source.sample(n * BitPeriod, value);
+      foreach (value[lead]) bits[lead] = modulators[lead].step(value[lead]);
+      model.push_bits(bits, '0);
+      if (n % 2560000 == 0) begin
+        $display("pacer chain: %0d s, %0d marks", n / 512000, model.mark_queue.size());
+        $fflush();
+      end
+    end
+    foreach (source.spikes[i])
+      $display("pacer chain: spike at %.4f s, %.3f ms, %.0f uV, tail %0d, kind %0d", source.spikes[i].start,
+               source.spikes[i].width * 1.0e3, largest_uv(source, i), source.spikes[i].tail[0] != 0.0, source.spikes[i].kind);
+    foreach (model.mark_queue[i])
+      $display("pacer chain: mark at tick %0d phase %0d (%.4f s), leads %b", model.mark_queue[i].tick,
+               model.mark_queue[i].phase, mark_time(model.mark_queue[i]), model.mark_queue[i].leads);
+    score_marks(source, model.mark_queue, 0.0, seconds - 0.1, missed, false_marks);
+    check(missed == 0 && false_marks == 0, $sformatf("pacer chain: %0d missed and %0d false marks", missed, false_marks));
+  endtask
+
+  // Match marks to spikes: the onset lies within 0.5 ms before to 0.6 ms after the spike start
+  function automatic void score_marks(rbl_ecg_mixed source, pacer_mark_t marks[$], real from_s, real until_s,
+                                      output int missed, output int false_marks);
+    bit used[];
+    int matched = 0;
+    used = new[marks.size()];
+    missed = 0;
+    false_marks = 0;
+    foreach (source.spikes[i]) begin
+      int found = -1;
+      if (source.spikes[i].start < from_s || source.spikes[i].start > until_s) continue;
+      foreach (marks[m]) begin
+        real onset = mark_time(marks[m]);
+        if (!used[m] && onset >= source.spikes[i].start - 0.5e-3 && onset <= source.spikes[i].start + 0.6e-3) begin
+          found = m;
+          break;
+        end
+      end
+      if (found >= 0) begin
+        used[found] = 1'b1;
+        matched++;
+      end else begin
+        missed++;
+        $display("pacer: missed spike at %.4f s, width %.3f ms, %.0f uV on the largest lead, kind %0d", source.spikes[i].start,
+                 source.spikes[i].width * 1.0e3, largest_uv(source, i), source.spikes[i].kind);
+      end
+    end
+    foreach (marks[m])
+      if (!used[m] && mark_time(marks[m]) >= from_s && mark_time(marks[m]) <= until_s) begin
+        false_marks++;
+        $display("pacer: false mark at tick %0d phase %0d (%.4f s), leads %b", marks[m].tick, marks[m].phase,
+                 mark_time(marks[m]), marks[m].leads);
+      end
+    $display("pacer: %0d spikes marked, %0d missed, %0d false marks", matched, missed, false_marks);
+  endfunction
+
+  // Input time of a mark's onset sample: the CIC sample ends at bit 32 n + 31 and is centred 62 bits earlier
+  function automatic real mark_time(pacer_mark_t mark);
+    return ((32.0 * (16.0 * mark.tick + mark.phase) + 31.0 - 62.0)) * BitPeriod;
+  endfunction
+
+  function automatic real largest_uv(rbl_ecg_mixed source, int index);
+    real largest = 0.0;
+    foreach (source.spikes[index].amplitude[lead])
+      if (absolute(source.spikes[index].amplitude[lead]) > largest) largest = absolute(source.spikes[index].amplitude[lead]);
+    return largest * source.millivolts_per_full_scale * 1.0e3;
   endfunction
 
   // APB driver against the small completer
@@ -873,6 +1241,10 @@ module tb_signal_model;
     if (test_name == "rsync" || test_name == "all") test_rsync();
     if (test_name == "chain" || test_name == "all") test_chain();
     if (test_name == "apb" || test_name == "all") test_apb();
+    if (test_name == "timing_branch" || test_name == "all") test_timing_branch();
+    if (test_name == "pacer" || test_name == "all") test_pacer();
+    if (test_name == "ecg_mixed" || test_name == "all") test_ecg_mixed();
+    if (test_name == "pacer_chain") test_pacer_chain();
 
     if (checks == 0) begin
       $display("TEST FAILED: no checks ran for test %s", test_name);

@@ -11,5 +11,10 @@ rtl/rbl_cond_datapath.sv
 rtl/rbl_cond_engine.sv
 rtl/rbl_signal_quality.sv
 rtl/rbl_qrs_front.sv
+rtl/rbl_qrs_timing.sv
+rtl/rbl_qrs_fit.sv
+rtl/rbl_qrs_span.sv
+rtl/rbl_qrs_search.sv
+rtl/rbl_qrs_rsync.sv
 rtl/rbl_qrs_detector.sv
 dv/unit/signal_model/tb_signal_path.sv

@@ -5,10 +5,12 @@ module tb_signal_path;
 
   `include "rbl_modulator.svh"
   `include "rbl_ecg_source.svh"
+  `include "rbl_ecg_mixed.svh"
   `include "rbl_decimator_model.svh"
   `include "rbl_cond_model.svh"
   `include "rbl_quality_model.svh"
   `include "rbl_qrs_model.svh"
+  `include "rbl_pacer_model.svh"
   `include "rbl_signal_model.svh"
 
   localparam real BitPeriod = 1.0 / 512000.0;
@@ -36,10 +38,16 @@ module tb_signal_path;
   logic [23:0] flat_threshold = 24'h002000;
   logic [31:0] noise_threshold = 32'h0006_0000;
   logic [NumLeads-1:0] lead_enable = '1;
-  logic [5:0] rsync_delay = 6'd24;
+  logic [2*NumLeads-1:0] polarity_mode = '0;
+  logic [5:0] rsync_delay = 6'd25;
   logic [7:0] rsync_width = 8'd10;
   logic [11:0] refractory = 12'd200;
   logic [11:0] pause = 12'd2000;
+  logic pacer_enable = 1'b1;
+  logic [15:0] pacer_slope = 16'd1800;
+  logic [7:0] pacer_width_min = 8'd1;
+  logic [7:0] pacer_width_max = 8'd36;
+  logic [7:0] pacer_blank = 8'd24;
 
   // Unit connections as in rbl_top
   logic mod_clk;
@@ -51,6 +59,15 @@ module tb_signal_path;
   cic_sample_t cic_sample;
   logic dec_valid;
   dec_sample_t dec_sample;
+  logic mains_60;
+  logic timing_valid;
+  sample_t [NumLeads-1:0] timing_sample;
+  logic timing_mains_60;
+  logic mark_valid;
+  pacer_mark_t mark;
+  logic blank_valid;
+  blank_t blank;
+  logic [31:0] pacer_count;
   logic commit_pending;
   logic [31:0] coef_read;
   logic committed;
@@ -79,7 +96,11 @@ module tb_signal_path;
     .cic_valid_o    (cic_valid),
     .cic_o          (cic_sample),
     .sample_valid_o (dec_valid),
-    .sample_o       (dec_sample)
+    .sample_o       (dec_sample),
+    .mains_60_i       (mains_60),
+    .timing_valid_o   (timing_valid),
+    .timing_o         (timing_sample),
+    .timing_mains_60_o(timing_mains_60)
   );
 
   rbl_cond_engine u_cond_engine (
@@ -97,6 +118,7 @@ module tb_signal_path;
     .commit_pending_o(commit_pending),
     .coef_data_o     (coef_read),
     .committed_o     (committed),
+    .mains_60_o      (mains_60),
     .in_valid_i      (dec_valid),
     .in_i            (dec_sample),
     .out_valid_o     (cond_valid),
@@ -121,15 +143,42 @@ module tb_signal_path;
     .usable_o         (usable)
   );
 
+  rbl_pacer_detector u_pacer_detector (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .clear_i          (clear),
+    .run_i            (run),
+    .enable_i         (pacer_enable),
+    .slope_threshold_i(pacer_slope),
+    .width_min_i      (pacer_width_min),
+    .width_max_i      (pacer_width_max),
+    .blank_length_i   (pacer_blank),
+    .timebase_i       (timebase),
+    .cic_valid_i      (cic_valid),
+    .cic_i            (cic_sample),
+    .usable_i         (usable),
+    .lead_enable_i    (lead_enable),
+    .mark_valid_o     (mark_valid),
+    .mark_o           (mark),
+    .blank_valid_o    (blank_valid),
+    .blank_o          (blank),
+    .count_o          (pacer_count)
+  );
+
   rbl_qrs_detector u_qrs_detector (
     .clk_i                   (clk),
     .rst_ni                  (rst_n),
     .clear_i                 (clear),
+    .timing_valid_i          (timing_valid),
+    .timing_i                (timing_sample),
+    .timing_mains_60_i       (timing_mains_60),
     .tick_valid_i            (tick_valid),
     .tick_i                  (tick),
     .usable_i                (usable),
-    .blank_i                 (1'b0),
+    .blank_valid_i           (blank_valid),
+    .blank_i                 (blank),
     .lead_enable_i           (lead_enable),
+    .polarity_mode_i         (polarity_mode),
     .rsync_delay_i           (rsync_delay),
     .rsync_width_i           (rsync_width),
     .refractory_i            (refractory),
@@ -150,10 +199,11 @@ module tb_signal_path;
   end
 
   // Stimulus objects
-  rbl_ecg_source source;
+  rbl_ecg_mixed source;
   rbl_modulator modulators[NumLeads];
   rbl_signal_model model;
   longint bit_count = 0;
+  longint first_bit_cycle = -1;
   logic [NumLeads-1:0] driven[$];
   logic [NumLeads-1:0] lead_off_history[3];
 
@@ -183,6 +233,7 @@ module tb_signal_path;
       real time_s;
       logic [NumLeads-1:0] bits;
       time_s = bit_count * BitPeriod;
+      if (first_bit_cycle < 0) first_bit_cycle = cycle;
       source.sample(time_s, value);
       foreach (modulators[lead]) bits[lead] = modulators[lead].step(value[lead]);
       foreach (lead_off[lead]) lead_off[lead] <= source.lead_off(lead, time_s);
@@ -196,8 +247,13 @@ module tb_signal_path;
   // Compare every unit output with the model
   tick_t last_tick_index;
   longint strobe_cycles[$];
+  longint timing_cycles[$];
+  longint tick_cycle[tick_t];
   logic rsync_previous = 1'b0;
   tick_t watermark_previous = '0;
+  longint rise_cycles[$];
+  int unsigned marks_seen = 0;
+  int unsigned count_expected = 0;
 
   always @(negedge clk) if (rst_n && model != null) begin
     logic [NumLeads-1:0] sampled_lead_off;
@@ -211,6 +267,8 @@ module tb_signal_path;
     if (clear) begin
       model.reset(1'b1);
       strobe_cycles.delete();
+      timing_cycles.delete();
+      count_expected = 0;
     end
 
     // Captured bits
@@ -228,12 +286,33 @@ module tb_signal_path;
       if (!clear) model.push_bits(bits, lead_off);
     end
 
-    // Conditioning latency
-    if (dec_valid) strobe_cycles.push_back(cycle);
+    // Conditioning and timing branch latency
+    if (dec_valid) begin
+      strobe_cycles.push_back(cycle);
+      timing_cycles.push_back(cycle);
+    end
     if (cond_valid) begin
       count("latency");
       if (strobe_cycles.size() == 0 || cycle - strobe_cycles.pop_front() != 120)
         fail("latency", "out_valid_o not exactly 120 cycles after in_valid_i");
+    end
+
+    // Timing branch samples
+    if (timing_valid) begin
+      count("timing");
+      if (timing_cycles.size() == 0 || cycle - timing_cycles.pop_front() != 68)
+        fail("timing latency", "timing_valid_o not exactly 68 cycles after sample_valid_o");
+      if (model.timing_queue.size() == 0) begin
+        fail("timing", "unexpected timing branch sample");
+      end else begin
+        rbl_signal_model::timing_t expected;
+        expected = model.timing_queue.pop_front();
+        if (timing_sample[0] !== expected.sample[0] || timing_sample[1] !== expected.sample[1] ||
+            timing_sample[2] !== expected.sample[2] || timing_mains_60 !== expected.mains_60)
+          fail("timing", $sformatf("tick %0d: expected %0d/%0d/%0d mains %0d, got %0d/%0d/%0d mains %0d", expected.index,
+               expected.sample[0], expected.sample[1], expected.sample[2], expected.mains_60,
+               timing_sample[0], timing_sample[1], timing_sample[2], timing_mains_60));
+      end
     end
 
     // Conditioned samples
@@ -261,6 +340,8 @@ module tb_signal_path;
       logic [NumLeads-1:0] expected_usable;
       count("tick");
       last_tick_index = tick.index;
+      tick_cycle[tick.index] = cycle;
+      if (tick_cycle.size() > 600) tick_cycle.delete(tick.index - 600);
       if (model.tick_queue.size() == 0) begin
         fail("tick", $sformatf("unexpected tick bus entry %0d", tick.index));
       end else begin
@@ -280,20 +361,58 @@ module tb_signal_path;
       end
     end
 
-    // Fiducials and watermark
+    // Pacer marks, windows and count
+    if (mark_valid) begin
+      count("pacer mark");
+      marks_seen++;
+      if (model.mark_queue.size() == 0) begin
+        fail("pacer mark", $sformatf("unexpected mark at tick %0d phase %0d leads %b", mark.tick, mark.phase, mark.leads));
+      end else begin
+        pacer_mark_t expected;
+        expected = model.mark_queue.pop_front();
+        count_expected++;
+        if (mark !== expected)
+          fail("pacer mark", $sformatf("expected tick %0d phase %0d leads %b, got tick %0d phase %0d leads %b",
+               expected.tick, expected.phase, expected.leads, mark.tick, mark.phase, mark.leads));
+      end
+    end
+    if (blank_valid) begin
+      count("pacer window");
+      if (model.blank_queue.size() == 0) begin
+        fail("pacer window", "unexpected blanking window");
+      end else begin
+        blank_t expected;
+        expected = model.blank_queue.pop_front();
+        if (blank !== expected)
+          fail("pacer window", $sformatf("expected energy %0d..%0d timing %0d..%0d, got energy %0d..%0d timing %0d..%0d",
+               expected.energy.first, expected.energy.last, expected.timing.first, expected.timing.last,
+               blank.energy.first, blank.energy.last, blank.timing.first, blank.timing.last));
+      end
+      if (!mark_valid) fail("pacer window", "blank_valid_o without mark_valid_o");
+    end
+    if (pacer_count !== 32'(count_expected)) fail("pacer count", $sformatf("expected %0d, got %0d", count_expected, pacer_count));
+
+    // Fiducials and watermark, in the output cycle 28 after the decision tick
     if (fiducial_valid) begin
       fiducial_t expected;
+      tick_t decision;
       count("fiducial");
       if (model.fiducial_queue.size() == 0) begin
         fail("fiducial", $sformatf("unexpected fiducial %0d", fiducial.tick));
       end else begin
         expected = model.fiducial_queue.pop_front();
-        void'(model.decision_queue.pop_front());
+        decision = model.decision_queue.pop_front();
+        void'(model.apex_queue.pop_front());
         if (expected.late) count("late fiducial");
         if (expected.search_back) count("search-back fiducial");
+        if (expected.pacer) count("paced fiducial");
+        if (expected.settling) count("settling fiducial");
         if (fiducial !== expected)
-          fail("fiducial", $sformatf("expected tick %0d sb %b late %b, got tick %0d sb %b late %b",
-               expected.tick, expected.search_back, expected.late, fiducial.tick, fiducial.search_back, fiducial.late));
+          fail("fiducial", $sformatf("expected tick %0d fraction %0d sb %b late %b pacer %b settling %b, got tick %0d fraction %0d sb %b late %b pacer %b settling %b",
+               expected.tick, int'(expected.fraction), expected.search_back, expected.late, expected.pacer, expected.settling,
+               fiducial.tick, int'(fiducial.fraction), fiducial.search_back, fiducial.late, fiducial.pacer, fiducial.settling));
+        if (!tick_cycle.exists(decision) || cycle != tick_cycle[decision] + 28)
+          fail("fiducial", $sformatf("fiducial %0d not 28 cycles after the strobe of its decision tick %0d", fiducial.tick, decision));
       end
     end
     if (watermark !== watermark_previous) begin
@@ -309,38 +428,177 @@ module tb_signal_path;
       watermark_previous = watermark;
     end
 
-    // R-sync pulse starts
-    if (rsync === 1'b1 && rsync_previous !== 1'b1) begin
-      count("rsync");
-      if (model.rsync_queue.size() == 0) begin
-        fail("rsync", $sformatf("unexpected R-sync pulse at tick %0d", last_tick_index));
+    // R-sync edges in the cycle the model gives, from the strobe of the edge's tick
+    if (rsync !== rsync_previous) begin
+      count("rsync edge");
+      if (rsync === 1'b1) rise_cycles.push_back(cycle);
+      if (model.rsync_edge_queue.size() == 0) begin
+        fail("rsync", $sformatf("unexpected R-sync edge to %b after tick %0d", rsync, last_tick_index));
       end else begin
-        tick_t expected;
-        expected = model.rsync_queue.pop_front();
-        if (last_tick_index != expected)
-          fail("rsync", $sformatf("expected R-sync at tick %0d, rose at tick %0d", expected, last_tick_index));
+        rbl_qrs_model::edge_t expected;
+        longint due;
+        expected = model.rsync_edge_queue.pop_front();
+        due = tick_cycle.exists(expected.tick) ? tick_cycle[expected.tick] + 28 + expected.offset : -1;
+        if (rsync !== expected.level || cycle != due)
+          fail("rsync", $sformatf("expected edge to %0d at cycle %0d (tick %0d offset %0d), got %b at cycle %0d",
+               expected.level, due, expected.tick, expected.offset, rsync, cycle));
       end
     end
     rsync_previous = rsync;
   end
 
-  // Run one record
+  // Run one record, waiting in chunks because a wait per cycle costs more than the design
   task automatic run_record(real seconds);
     longint cycles = longint'(seconds * 8192000.0);
-    longint report = 8192000 * 2;
-    for (longint i = 0; i < cycles; i++) begin
+    longint chunk;
+    while (cycles > 0) begin
+      chunk = (cycles > 8192000) ? 8192000 : cycles;
+      #((chunk - 1) * 122.0ns + 30.0ns);
       @(posedge clk);
-      if (i % report == 0)
-        $display("[cycle %0d] %.1f s, %0d ticks, %0d fiducials, %0d mismatches", cycle, i / 8192000.0,
-                 compared.exists("tick") ? compared["tick"] : 0,
-                 compared.exists("fiducial") ? compared["fiducial"] : 0, errors);
+      cycles -= chunk;
+      $display("[cycle %0d] %0d ticks, %0d fiducials, %0d mismatches", cycle,
+               compared.exists("tick") ? compared["tick"] : 0,
+               compared.exists("fiducial") ? compared["fiducial"] : 0, errors);
+      $fflush();
     end
   endtask
+
+  // DUT fiducials for scoring
+  tick_t fiducial_ticks[$];
+  fiducial_t fiducial_log[$];
+  always @(negedge clk) if (rst_n && fiducial_valid) begin
+    fiducial_ticks.push_back(fiducial.tick);
+    fiducial_log.push_back(fiducial);
+  end
+
+  // Write the conditioning select and commit it, in the model too
+  task automatic select_filters(logic [6:0] value);
+    @(posedge clk);
+    select <= value;
+    select_write <= 1'b1;
+    model.set_cond_select(value);
+    @(posedge clk);
+    select_write <= 1'b0;
+    commit <= 1'b1;
+    model.commit();
+    @(posedge clk);
+    commit <= 1'b0;
+  endtask
+
+  // Noise, wander and mains as in the listed detector records, mains at the notch setting
+  function automatic void listed_noise(int unsigned record, bit mains_60);
+    case (record % 4)
+      0: source.set_noise(20, 600, 200, mains_60 ? 60 : 50);
+      1: source.set_noise(30, 800, 300, mains_60 ? 60 : 50);
+      2: source.set_noise(40, 800, 400, mains_60 ? 60 : 50);
+      default: source.set_noise(50, 1000, 500, mains_60 ? 60 : 50);
+    endcase
+  endfunction
+
+  // R-sync latency from each R apex at the modulator input, over the beats that get a pulse
+  function automatic bit measure_rsync(real from_s, real until_s);
+    real truth[$];
+    rbl_ecg_mixed::shape_e shapes[$];
+    longint low = 64'h7FFF_FFFF;
+    longint high = 0;
+    int pulses = 0;
+    int scored = 0;
+    int next = 0;
+
+    source.r_peaks(truth, until_s);
+    source.beat_shapes(shapes, until_s);
+    foreach (truth[k]) begin
+      longint apex = first_bit_cycle + longint'(truth[k] * 8192000.0);
+      longint latency = -1;
+      while (next < rise_cycles.size() && rise_cycles[next] < apex) next++;
+      if (next < rise_cycles.size() && rise_cycles[next] - apex < 491520) latency = rise_cycles[next] - apex;
+      if (truth[k] < from_s) continue;
+      scored++;
+      if (latency < 0) begin
+        $display("rsync: %s beat at %.4f s has no pulse", rbl_ecg_mixed::shape_name(shapes[k]), truth[k]);
+        continue;
+      end
+      pulses++;
+      if (latency < low) low = latency;
+      if (latency > high) high = latency;
+      $display("rsync: %s beat at %.4f s, pulse %0d cycles (%.3f ms) later", rbl_ecg_mixed::shape_name(shapes[k]),
+               truth[k], latency, latency / 8192.0);
+    end
+    $display("rsync: %0d of %0d beats with a pulse, latency %.3f to %.3f ms, spread %0d cycles (bounds 50 ms and 8192 cycles)",
+             pulses, scored, low / 8192.0, high / 8192.0, high - low);
+    if (pulses == 0 || 4 * pulses < 3 * scored) begin
+      $display("rsync: fewer than three quarters of the beats got a pulse");
+      return 1'b0;
+    end
+    return high < 409600 && high - low <= 8192;
+  endfunction
+
+  // Fiducials against the true beats, marks against the true spikes
+  function automatic bit score_record(real from_s, real until_s, bit spikes_only);
+    real truth[$];
+    real sensitivity;
+    real predictivity;
+    int matched = 0;
+    int missed = 0;
+    int false_marks = 0;
+    bit used[];
+    bit passed = 1'b1;
+
+    if (!spikes_only) begin
+      source.r_peaks(truth, until_s);
+      model.tick_zero_s = 0.0;
+      model.match_beats(truth, fiducial_ticks, 0.1, sensitivity, predictivity, from_s, until_s - 0.3);
+      if (sensitivity < 0.995 || predictivity < 0.995) passed = 1'b0;
+    end
+
+    used = new[mark_log.size()];
+    foreach (source.spikes[i])
+      $display("pacer: spike at %.4f s, %.3f ms, kind %0d, %0.0f uV on lead 0", source.spikes[i].start,
+               source.spikes[i].width * 1.0e3, source.spikes[i].kind, source.spikes[i].amplitude[0] * 144.0e3);
+    foreach (source.spikes[i]) begin
+      int found = -1;
+      if (source.spikes[i].start < from_s || source.spikes[i].start > until_s - 0.1) continue;
+      foreach (mark_log[m])
+        if (!used[m] && mark_time(mark_log[m]) >= source.spikes[i].start - 0.5e-3 &&
+            mark_time(mark_log[m]) <= source.spikes[i].start + 0.6e-3) begin
+          found = m;
+          break;
+        end
+      if (found >= 0) begin
+        used[found] = 1'b1;
+        matched++;
+      end else begin
+        missed++;
+        $display("pacer: missed spike at %.4f s, width %.3f ms, kind %0d", source.spikes[i].start,
+                 source.spikes[i].width * 1.0e3, source.spikes[i].kind);
+      end
+    end
+    foreach (mark_log[m])
+      if (!used[m] && mark_time(mark_log[m]) >= from_s && mark_time(mark_log[m]) <= until_s - 0.1) begin
+        false_marks++;
+        $display("pacer: false mark at tick %0d phase %0d (%.4f s), leads %b", mark_log[m].tick, mark_log[m].phase,
+                 mark_time(mark_log[m]), mark_log[m].leads);
+      end
+    $display("pacer: %0d spikes marked, %0d missed, %0d false marks", matched, missed, false_marks);
+    return passed && missed == 0 && false_marks == 0;
+  endfunction
+
+  // Input time of a mark's onset: CIC sample n ends at bit 32 n + 31 and is centred 62 bits earlier
+  function automatic real mark_time(pacer_mark_t value);
+    return (32.0 * (16.0 * value.tick + value.phase) + 31.0 - 62.0) * BitPeriod;
+  endfunction
+
+  pacer_mark_t mark_log[$];
+  always @(negedge clk) if (rst_n && mark_valid) mark_log.push_back(mark);
 
   initial begin
     string test_name;
     real seconds = 12.0;
     int ok;
+    int unsigned record = 0;
+    int unsigned bpm = 120;
+    logic [6:0] start_select = 7'h01;
+    bit check_passed = 1'b1;
     logic [7:0] new_debounce;
     logic [15:0] new_run_limit;
     logic [23:0] new_flat;
@@ -348,6 +606,9 @@ module tb_signal_path;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "ecg";
     void'($value$plusargs("seconds=%f", seconds));
+    void'($value$plusargs("record=%d", record));
+    void'($value$plusargs("bpm=%d", bpm));
+    void'($value$plusargs("select=%h", start_select));
     $display("tb_signal_path: test %s, %.1f s", test_name, seconds);
 
     source = new();
@@ -361,10 +622,56 @@ module tb_signal_path;
       "ecg": ok = source.randomize() with {clean == 0; pacer_permille == 0;};
       "lead_off", "quality": ok = source.randomize() with {clean == 0; pacer_permille == 0; fixed_bpm == 60;};
       "detector": ok = source.randomize() with {clean == 0; pacer_permille == 0; fixed_bpm == 30;};
+      "rsync", "min_delay", "mains_change": ok = source.randomize() with {r_amplitude_uv inside {[800:2000]};};
+      "paced": ok = source.randomize() with {fixed_bpm == 0; mean_rr_ms inside {[500:750]};};
+      "pacer_false": ok = source.randomize() with {fixed_bpm == 0; mean_rr_ms inside {[500:1000]};};
       default: ok = source.randomize() with {clean == 1;};
     endcase
     if (!ok) fail("setup", "ecg source randomize failed");
+
+    // Records of mixed complexes with the noise of the listed detector records
+    if (test_name inside {"rsync", "min_delay", "mains_change"}) begin
+      source.seed = 32'h5100 + record;
+      source.fixed_bpm = bpm;
+      listed_noise(record, start_select[1]);
+
+      // Narrow complexes around a mains change, so the beat in the settling span is a timed one
+      if (test_name == "mains_change") begin
+        source.wide_share = 0;
+        source.ventricular_share = 0;
+      end
+      source.plan(seconds);
+    end
+
+    // Paced records: captured complexes, spikes that capture nothing, spikes on T waves and in the refractory period
+    if (test_name == "paced") begin
+      source.seed = 32'h5200 + record;
+      listed_noise(record, start_select[1]);
+      source.paced_share = 500;
+      source.no_capture_share = 30;
+      source.on_t_share = 40;
+      source.refractory_share = 40;
+      source.spike_min_uv = 1250.0;
+      source.plan(seconds);
+      source.add_noise_burst(record % 3, seconds * 0.4, seconds * 0.4 + 1.0, 100.0);
+    end
+
+    // No spikes: sharp narrow complexes, muscle noise bursts and lead-off transitions
+    if (test_name == "pacer_false") begin
+      source.seed = 32'h5300 + record;
+      source.set_noise(30, 600, 200, 50);
+      source.sharp = 1'b1;
+      source.wide_share = 0;
+      source.ventricular_share = 0;
+      source.biphasic_share = 0;
+      source.plan(seconds);
+      for (int lead = 0; lead < 3; lead++)
+        source.add_noise_burst(lead, seconds * (0.3 + 0.15 * lead), seconds * (0.3 + 0.15 * lead) + 0.8, 100.0);
+      source.set_lead_off(1, seconds * 0.8, 1.0, seconds * 0.8 + 0.3);
+      source.set_lead_off(2, seconds * 0.9, -1.0, seconds * 0.9 + 0.05);
+    end
     $display("tb_signal_path: %s", source.describe());
+    if (source.shapes.size() != 0) $display("tb_signal_path: %s", source.summary());
 
     // Rail lead 1 for 0.8 s, lead 2 for 50 ms, then lead 0 for good
     if (test_name == "lead_off") begin
@@ -404,9 +711,21 @@ module tb_signal_path;
       model.set_lead_enable(lead_enable);
     end
 
+    // The smallest D: a register value below the clamp
+    if (test_name == "min_delay") begin
+      rsync_delay = 6'd0;
+      rsync_width = 8'd3;
+      model.set_rsync_delay(rsync_delay);
+      model.set_rsync_width(rsync_width);
+    end
+
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (40) @(posedge clk);
+    if (start_select != 7'h01) begin
+      $display("tb_signal_path: select 0x%02h before the run", start_select);
+      select_filters(start_select);
+    end
     run <= 1'b1;
 
     case (test_name)
@@ -483,12 +802,55 @@ module tb_signal_path;
         run <= 1'b1;
         run_record(seconds * 0.4 - 0.2);
       end
+      "mains_change": begin
+        real truth[$];
+        int pick;
+
+        // The timing apex of a beat follows its input apex by about 18 ticks, so a change 18 ms after the
+        // input apex lands in the middle of the beat's settling span, and a change 100 ms before the next
+        // beat lands in none
+        source.r_peaks(truth, seconds);
+        pick = truth.size() / 2;
+        while (pick < truth.size() - 1 && truth[pick] < 3.0) pick++;
+        run_record(truth[pick] + 0.018 - (cycle - first_bit_cycle) / 8192000.0);
+        $display("tb_signal_path: notch setting changed 18 ms after the beat at %.4f s", truth[pick]);
+        select_filters(start_select ^ 7'h02);
+        run_record(truth[pick + 1] - 0.1 - (cycle - first_bit_cycle) / 8192000.0);
+        $display("tb_signal_path: notch setting back 100 ms before the beat at %.4f s", truth[pick + 1]);
+        select_filters(start_select);
+        run_record(seconds - (cycle - first_bit_cycle) / 8192000.0);
+      end
       default: run_record(seconds);
     endcase
 
     foreach (compared[category]) $display("tb_signal_path: %0d %s compared", compared[category], category);
-    if (!compared.exists("cond") || !compared.exists("tick")) fail("setup", "nothing was compared");
+    if (!compared.exists("cond") || !compared.exists("tick") || !compared.exists("timing")) fail("setup", "nothing was compared");
     if (model.fiducial_queue.size() > 1) fail("fiducial", $sformatf("%0d expected fiducials never came", model.fiducial_queue.size()));
+    foreach (model.rsync_edge_queue[i])
+      if (tick_cycle.exists(model.rsync_edge_queue[i].tick))
+        fail("rsync", $sformatf("expected R-sync edge at tick %0d offset %0d never came", model.rsync_edge_queue[i].tick,
+             model.rsync_edge_queue[i].offset));
+    if (model.mark_queue.size() > 0) fail("pacer mark", $sformatf("%0d expected marks never came", model.mark_queue.size()));
+
+    // Measurements against the stimulus
+    case (test_name)
+      "rsync", "min_delay": check_passed = measure_rsync(2.8, seconds - 0.1);
+      "mains_change": begin
+        int settling = 0;
+        foreach (fiducial_log[i]) if (fiducial_log[i].settling) settling++;
+        $display("tb_signal_path: %0d settling fiducials", settling);
+        check_passed = measure_rsync(2.8, seconds - 0.1);
+        if (settling != 1) begin
+          $display("tb_signal_path: %0d beats in a settling span, exactly one expected", settling);
+          check_passed = 1'b0;
+        end
+      end
+      "paced": check_passed = score_record(2.8, seconds, 1'b0);
+      "pacer_false": check_passed = score_record(0.0, seconds, 1'b1);
+      default: ;
+    endcase
+    if (!check_passed) fail("measurement", "a target was missed, see above");
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;

@@ -1,0 +1,190 @@
+// Pacer spikes and lead-off at the top level
+
+class rbl_test_pacer extends rbl_test_base;
+
+  typedef enum int {
+    PacerCorners,
+    PacerLeadOffWindow,
+    PacerRecord
+  } kind_e;
+
+  kind_e kind;
+  rbl_ecg_mixed mixed;
+  real lead_off_apex;
+  int unsigned corner_beat[4];
+
+  function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
+               kind_e kind);
+    super.new(tb, apb, memory, scoreboard);
+    this.kind = kind;
+    name = (kind == PacerCorners) ? "pacer_corners" : (kind == PacerLeadOffWindow) ? "lead_off_window" : "pacer_record";
+    seconds = (kind == PacerCorners) ? 9.5 : (kind == PacerLeadOffWindow) ? 5.0 : 8.0;
+    minimum_verdicts = 2;
+    mixed = new();
+    ecg = mixed;
+  endfunction
+
+  virtual function void configure();
+    real truth[$];
+    void'(mixed.randomize() with {
+      fixed_bpm == 0;
+      mean_rr_ms inside {[800:900]};
+      variability_permille <= 30;
+      r_amplitude_uv inside {[1000:2000]};
+    });
+    mixed.seed = 32'h5500 + kind;
+    mixed.set_noise(20, 400, 100, 50);
+    mixed.spike_min_uv = 1250.0;
+    mixed.ventricular_share = 0;
+    mixed.wide_share = 0;
+    mixed.biphasic_share = 0;
+    if (kind == PacerRecord) begin
+      mixed.paced_share = 400;
+      mixed.no_capture_share = 50;
+      mixed.on_t_share = 60;
+      mixed.refractory_share = 60;
+      mixed.ventricular_share = 100;
+      mixed.biphasic_share = 200;
+    end
+    mixed.plan(seconds + 1.0);
+    mixed.r_peaks(truth, seconds + 1.0);
+
+    // One corner per second beat from 3 s on
+    if (kind == PacerCorners) begin
+      int beat = 0;
+      while (beat < truth.size() && truth[beat] < 3.0) beat++;
+      foreach (corner_beat[c]) corner_beat[c] = beat + 2 * c;
+      mixed.add_spike(truth[corner_beat[0]] - 0.015, rbl_ecg_mixed::SpikePlaced, 5000.0, 0.5e-3, 1, 0);
+      mixed.add_spike(truth[corner_beat[1]] - 0.060, rbl_ecg_mixed::SpikePlaced, 5000.0, 0.5e-3, 1, 1);
+      mixed.add_spike(truth[corner_beat[1]] - 0.052, rbl_ecg_mixed::SpikePlaced, 3000.0, 0.4e-3, -1, 0);
+      mixed.add_spike(truth[corner_beat[2]] + 0.100, rbl_ecg_mixed::SpikeRefractory, 5000.0, 1.0e-3, 1, 1);
+      mixed.add_spike(truth[corner_beat[3]] - 0.0002, rbl_ecg_mixed::SpikeOnR, 5000.0, 1.0e-3, -1, 0);
+      foreach (corner_beat[c]) $display("test %s: corner %0d at the beat of %.4f s", name, c, truth[corner_beat[c]]);
+    end
+
+    // Lead 1 off for 60 ms from 40 ms after a beat, inside that beat's window
+    if (kind == PacerLeadOffWindow) begin
+      int beat = 0;
+      while (beat < truth.size() && truth[beat] < 3.0) beat++;
+      lead_off_apex = truth[beat];
+      mixed.set_lead_off(1, lead_off_apex + 0.040, 1.0, lead_off_apex + 0.100);
+      $display("test %s: lead 1 off from %.4f s to %.4f s", name, lead_off_apex + 0.040, lead_off_apex + 0.100);
+    end
+    $display("test %s: %s", name, mixed.summary());
+  endfunction
+
+  virtual task scenario();
+    load_reason_e expected;
+    load_model(random_model(16'h0601, 16, 16, 4), 1, 0, expected);
+    set_run(1);
+    run_for(seconds);
+  endtask
+
+  virtual function bit extra_checks();
+    bit passed = 1;
+    real truth[$];
+    real sensitivity;
+    real predictivity;
+    tick_t ticks[$];
+
+    // No false or lost fiducial
+    mixed.r_peaks(truth, ecg_time() - 0.4);
+    scoreboard.signal.tick_zero_s = 0.0;
+    foreach (scoreboard.fiducial_ticks[i]) ticks.push_back(scoreboard.fiducial_ticks[i]);
+    scoreboard.signal.match_beats(truth, ticks, 0.1, sensitivity, predictivity, 2.8, ecg_time() - 0.4);
+    if (sensitivity < 0.995 || predictivity < 0.995) passed = 0;
+
+    // One mark for every spike and none elsewhere
+    if (!score_marks(0.0, ecg_time() - 0.1)) passed = 0;
+
+    case (kind)
+      PacerCorners: if (!native_rsync()) passed = 0;
+      PacerLeadOffWindow: if (!lead_off_in_mask()) passed = 0;
+      default: ;
+    endcase
+    return passed;
+  endfunction
+
+  // Input time of a mark's onset: CIC sample n ends at bit 32 n + 31 and is centred 62 bits earlier
+  static function real mark_time(pacer_mark_t value);
+    return (32.0 * (16.0 * value.tick + value.phase) + 31.0 - 62.0) / 512000.0;
+  endfunction
+
+  function bit score_marks(real from_s, real until_s);
+    bit used[];
+    int matched = 0;
+    int missed = 0;
+    int false_marks = 0;
+    pacer_mark_t marks[$] = scoreboard.pacer_checker.mark_log;
+    used = new[marks.size()];
+    foreach (mixed.spikes[i]) begin
+      int found = -1;
+      if (mixed.spikes[i].start < from_s || mixed.spikes[i].start > until_s) continue;
+      foreach (marks[m])
+        if (!used[m] && mark_time(marks[m]) >= mixed.spikes[i].start - 0.5e-3 && mark_time(marks[m]) <= mixed.spikes[i].start + 0.6e-3) begin
+          found = m;
+          break;
+        end
+      if (found >= 0) begin
+        used[found] = 1;
+        matched++;
+      end else begin
+        missed++;
+        $display("test %s: missed spike at %.4f s, width %.3f ms", name, mixed.spikes[i].start, mixed.spikes[i].width * 1.0e3);
+      end
+    end
+    foreach (marks[m])
+      if (!used[m] && mark_time(marks[m]) >= from_s && mark_time(marks[m]) <= until_s) begin
+        false_marks++;
+        $display("test %s: false mark at tick %0d phase %0d (%.4f s)", name, marks[m].tick, marks[m].phase, mark_time(marks[m]));
+      end
+    $display("test %s: %0d spikes marked, %0d missed, %0d false marks", name, matched, missed, false_marks);
+    return missed == 0 && false_marks == 0;
+  endfunction
+
+  // Beats away from every spike keep their R-sync latency within one sample
+  function bit native_rsync();
+    real truth[$];
+    longint low = 64'h7FFF_FFFF;
+    longint high = 0;
+    int pulses = 0;
+    int next = 0;
+    mixed.r_peaks(truth, ecg_time() - 0.1);
+    foreach (truth[k]) begin
+      longint apex = longint'(cycle_of_time(truth[k]));
+      bit near_spike = 0;
+      foreach (mixed.spikes[i]) if (mixed.spikes[i].start > truth[k] - 0.2 && mixed.spikes[i].start < truth[k] + 0.2) near_spike = 1;
+      while (next < scoreboard.rsync_cycles.size() && scoreboard.rsync_cycles[next] < apex) next++;
+      if (truth[k] < 2.8 || near_spike) continue;
+      if (next >= scoreboard.rsync_cycles.size() || scoreboard.rsync_cycles[next] - apex >= 491520) begin
+        $display("test %s: native beat at %.4f s has no pulse", name, truth[k]);
+        return 0;
+      end
+      pulses++;
+      if (scoreboard.rsync_cycles[next] - apex < low) low = scoreboard.rsync_cycles[next] - apex;
+      if (scoreboard.rsync_cycles[next] - apex > high) high = scoreboard.rsync_cycles[next] - apex;
+    end
+    $display("test %s: %0d native beats, latency %.3f to %.3f ms, spread %0d cycles", name, pulses, low / 8192.0,
+             high / 8192.0, high - low);
+    return pulses > 0 && high < 409600 && high - low <= 8192;
+  endfunction
+
+  // The record of the beat around the lead-off shows lead 1 off, and the beat has its verdict
+  function bit lead_off_in_mask();
+    rbl_ring_model ring = scoreboard.rings[0];
+    real apex_tick = lead_off_apex * 1000.0 + 3999.0 / 512.0;
+    for (int index = 0; index < ring.head; index++) begin
+      bit [31:0] low_word = memory.read_word(ring.address_of(index, 1));
+      bit [31:0] mask_word = memory.read_word(ring.address_of(index, 2));
+      real distance = real'(low_word) - apex_tick;
+      if (distance < 0.0) distance = -distance;
+      if (distance <= 20.0) begin
+        $display("test %s: record %0d of beat %0d, quality mask %03h", name, index, low_word, mask_word[31:20]);
+        return mask_word[24] == 1'b1;
+      end
+    end
+    $display("test %s: no beat record near %.4f s", name, lead_off_apex);
+    return 0;
+  endfunction
+
+endclass

@@ -1,0 +1,587 @@
+// Event and snippet ring tests
+
+class rbl_test_records extends rbl_test_base;
+
+  typedef enum int {
+    RecordsPauseModel,
+    RecordsPausePlain,
+    RecordsPauseNone,
+    RecordsRuns,
+    RecordsBigeminy,
+    RecordsRate,
+    RecordsRandom,
+    RecordsSnippetStall,
+    RecordsSnippetOvertaken,
+    RecordsBusy,
+    RecordsFast
+  } records_e;
+
+  records_e kind;
+  int unsigned bpm;
+  rbl_record_checker records;
+
+  // Scripted beats
+  real apexes[$];
+  rbl_ecg_source::beat_class_e kinds[$];
+  real first_beat = 2.15;
+  real warm_up[$];
+
+  // Register fields
+  int unsigned heart_rate_interval = 60;
+  int unsigned run_length = 3;
+  int unsigned bigeminy_length = 6;
+  bit [31:0] snippet_policy = 0;
+  int unsigned ring_sizes[NumRings] = '{256, 64, 16};
+  bit [31:0] ring_bases[NumRings] = '{32'h0001_0000, 32'h0002_0000, 32'h0003_0000};
+
+  // Software reader
+  bit bus_busy;
+  bit reader_on;
+  bit reader_stopped[NumRings];
+  int unsigned poll_cycles = 4096;
+  int unsigned error_clears;
+
+  // Error injection, one burst per ring when armed
+  bit inject[NumRings];
+  int unsigned injected[NumRings];
+
+  // Figures read at the end
+  bit [31:0] drops_read[NumRings];
+  bit [31:0] failed_read[NumRings];
+  bit [31:0] heart_rate_read;
+  bit [31:0] event_drops_read;
+  bit [31:0] truncated_read;
+  int unsigned soft_resets;
+
+  function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory,
+               rbl_scoreboard scoreboard, records_e kind, int unsigned bpm = 60);
+    super.new(tb, apb, memory, scoreboard);
+    this.kind = kind;
+    this.bpm  = bpm;
+    records   = scoreboard.record_checker;
+    case (kind)
+      RecordsPauseModel: name = "events_pause_model";
+      RecordsPausePlain: name = "events_pause_plain";
+      RecordsPauseNone: name = "events_pause_none";
+      RecordsRuns: name = "events_runs";
+      RecordsBigeminy: name = "events_bigeminy";
+      RecordsRate: name = $sformatf("events_rate_%0d", bpm);
+      RecordsRandom: name = "records_random";
+      RecordsSnippetStall: name = "snippet_stall";
+      RecordsSnippetOvertaken: name = "snippet_overtaken";
+      RecordsBusy: name = "records_busy";
+      default: name = "snippet_rr240";
+    endcase
+  endfunction
+
+  // Test of a name, or null
+  static function rbl_test_records create(string name, virtual rbl_tb_if tb, rbl_apb_driver apb,
+                                          rbl_axi_memory memory, rbl_scoreboard scoreboard);
+    rbl_test_records test;
+    records_e kind;
+    int unsigned bpm = 60;
+    case (name)
+      "events_pause_model": kind = RecordsPauseModel;
+      "events_pause_plain": kind = RecordsPausePlain;
+      "events_pause_none": kind = RecordsPauseNone;
+      "events_runs": kind = RecordsRuns;
+      "events_bigeminy": kind = RecordsBigeminy;
+      "records_random": kind = RecordsRandom;
+      "snippet_stall": kind = RecordsSnippetStall;
+      "snippet_overtaken": kind = RecordsSnippetOvertaken;
+      "records_busy": kind = RecordsBusy;
+      "snippet_rr240": kind = RecordsFast;
+      default: begin
+        if ($sscanf(name, "events_rate_%d", bpm) != 1) return null;
+        kind = RecordsRate;
+      end
+    endcase
+    test = new(tb, apb, memory, scoreboard, kind, bpm);
+    return test;
+  endfunction
+
+  // Beats at a fixed RR from a pattern of N and V letters, after normal beats at that RR in the learning ticks
+  function void add_pattern(string pattern, real rr);
+    real at = apexes.size() > 0 ? apexes[$] + rr : first_beat;
+    if (apexes.size() == 0)
+      for (real warm = first_beat - rr; warm > 0.3; warm -= rr) warm_up.push_front(warm);
+    foreach (pattern[i]) begin
+      apexes.push_back(at);
+      kinds.push_back(
+          pattern[i] == "V" ? rbl_ecg_source::BeatVentricular : rbl_ecg_source::BeatNormal);
+      at += rr;
+    end
+  endfunction
+
+  virtual function void configure();
+    rbl_rhythm_images::fixed_morphology(ecg);
+    case (kind)
+      // Beats before the learning ticks end are never reported, so every script starts after them
+      RecordsPauseModel, RecordsPausePlain, RecordsPauseNone: begin
+        pause_ticks = 500;
+        add_pattern("NNNN", 0.3);
+        apexes.push_back(apexes[$] + 1.3);
+        kinds.push_back(rbl_ecg_source::BeatNormal);
+        seconds = apexes[3] + 0.9;
+      end
+      RecordsRuns: begin
+        add_pattern("NVVNVVVNVVVVNN", 0.25);
+        seconds = apexes[$] + 0.4;
+      end
+      RecordsBigeminy: begin
+        add_pattern("NVNVNVNVNNN", 0.25);
+        seconds = apexes[$] + 0.4;
+      end
+      RecordsRate: begin
+        real rr = 60.0 / bpm;
+        int unsigned count = bpm <= 30 ? 2 : bpm <= 60 ? 3 : bpm <= 120 ? 5 : 8;
+        string pattern = "";
+        pause_ticks = 3000;
+        heart_rate_interval = 1;
+        repeat (count) pattern = {pattern, "N"};
+        add_pattern(pattern, rr);
+        seconds = apexes[$] + 0.4;
+      end
+      RecordsRandom: begin
+        real at;
+        pause_ticks = 600;
+        add_pattern("N", 0.4);
+        at = apexes[$] + 0.4;
+        heart_rate_interval = 3;
+        snippet_policy = {16'd0, 8'd3, 3'd0, 5'b00100};
+        while (at < 6.2) begin
+          apexes.push_back(at);
+          kinds.push_back(
+              ecg.uniform() < 0.35 ? rbl_ecg_source::BeatVentricular : rbl_ecg_source::BeatNormal);
+          at += ecg.uniform() < 0.1 ? 0.9 : ecg.uniform(0.25, 0.55);
+        end
+        seconds = 6.6;
+        memory.set_stalls(20, 8);
+      end
+      RecordsSnippetStall: begin
+        heart_rate_interval = 2;
+        snippet_policy = {16'd0, 8'd1, 8'd0};
+        ring_sizes[2] = 3;
+        add_pattern("NNVNNVNNNVNN", 0.24);
+        seconds = apexes[$] + 0.4;
+      end
+      RecordsSnippetOvertaken: begin
+        snippet_policy = {16'd0, 8'd1, 8'd0};
+        pause_ticks = 3000;
+        add_pattern("NNN", 0.3);
+        seconds = apexes[$] + 4.7;
+      end
+      RecordsBusy: begin
+        heart_rate_interval = 1;
+        snippet_policy = {16'd0, 8'd1, 8'd0};
+        ring_sizes = '{4, 3, 2};
+        add_pattern("NVVVNVNVNNVVNN", 0.24);
+        seconds = apexes[$] + 0.3;
+        memory.set_stalls(30, 12);
+      end
+      default: begin
+        heart_rate_interval = 4;
+        snippet_policy = {16'd0, 8'd1, 8'd0};
+        add_pattern("NNVNNNVVNNNNVN", 0.24);
+        seconds = apexes[$] + 0.4;
+        memory.set_stalls(25, 10);
+      end
+    endcase
+    begin
+      real all_apexes[$] = {warm_up, apexes};
+      rbl_ecg_source::beat_class_e all_kinds[$] = kinds;
+      foreach (warm_up[i]) all_kinds.push_front(rbl_ecg_source::BeatNormal);
+      script_beats(all_apexes, all_kinds);
+    end
+  endfunction
+
+  // Fields that the APB driver does not name, with their model mirrors
+  task write_field(string field, bit [31:0] value);
+    bit error;
+    logic [11:0] address;
+    case (field)
+      "EVENT_ENABLE": address = 12'h1A0;
+      "HEART_RATE_INTERVAL": address = 12'h1A4;
+      "RUN_LENGTH": address = 12'h1A8;
+      "BIGEMINY_LENGTH": address = 12'h1AC;
+      "SNIPPET_POLICY": address = 12'h1C0;
+      default: address = 12'h1C4;
+    endcase
+    apb.write(address, value, error);
+    if (error) scoreboard.fail("apb", $sformatf("write of 0x%08x to %s refused", value, field));
+    case (field)
+      "EVENT_ENABLE": records.rhythm.set_event_enable(value);
+      "HEART_RATE_INTERVAL": records.rhythm.set_heart_rate_interval(value);
+      "RUN_LENGTH": records.rhythm.set_run_length(value);
+      "BIGEMINY_LENGTH": records.rhythm.set_bigeminy_length(value);
+      "SNIPPET_POLICY": records.snippet.set_policy(value);
+      default: if (value[0]) records.snippet.set_request();
+    endcase
+  endtask
+
+  task read_field(logic [11:0] address, output bit [31:0] value);
+    bit error;
+    logic [31:0] data;
+    apb.read(address, data, error);
+    if (error) scoreboard.fail("apb", $sformatf("read of 0x%03x refused", address));
+    value = data;
+  endtask
+
+  // Rings, rhythm fields and the snippet policy after a hard reset
+  virtual task setup();
+    super.setup();
+    write_register("PAUSE", pause_ticks);
+    for (int r = 1; r < NumRings; r++) begin
+      enable_ring(r, ring_bases[r], ring_sizes[r]);
+      records.ring_enabled(r);
+    end
+    if (ring_sizes[0] != ring_size) begin
+      enable_ring(0, ring_bases[0], ring_sizes[0]);
+      records.ring_enabled(0);
+    end
+    write_field("HEART_RATE_INTERVAL", heart_rate_interval);
+    write_field("RUN_LENGTH", run_length);
+    write_field("BIGEMINY_LENGTH", bigeminy_length);
+    write_field("EVENT_ENABLE", 32'h1F);
+    write_field("SNIPPET_POLICY", snippet_policy);
+    $display(
+        "test %s: rings of %0d, %0d and %0d records, heart-rate interval %0d, run length %0d, bigeminy length %0d, snippet policy 0x%04x",
+        name, ring_sizes[0], ring_sizes[1], ring_sizes[2], heart_rate_interval, run_length,
+        bigeminy_length, snippet_policy);
+    fork
+      reader();
+      injector();
+    join_none
+  endtask
+
+  // Software: check what each head move published, free the slots and clear the error register
+  task poll();
+    logic [31:0] value;
+    for (int r = 0; r < NumRings; r++) begin
+      apb.get_register("RING_HEAD", value, r);
+      if (r > 0) scoreboard.check_head(r, value[15:0]);
+      if (!reader_stopped[r] && (r > 0 || ring_sizes[0] != ring_size))
+        write_register("RING_TAIL", value[15:0], r);
+      apb.get_register("RING_ERROR", value, r);
+      if (value[31]) begin
+        write_register("RING_ERROR", 32'h8000_0000, r);
+        error_clears++;
+      end
+    end
+  endtask
+
+  task reader();
+    reader_on = 1;
+    forever begin
+      wait_cycles(poll_cycles);
+      if (!reader_on) continue;
+      lock();
+      poll();
+      unlock();
+    end
+  endtask
+
+  // Arm an error response on the next address burst of a ring
+  task injector();
+    forever begin
+      // Watch every cycle only while an error is armed, to keep the bench fast
+      if (!(inject[0] || inject[1] || inject[2])) begin
+        wait_cycles(256);
+        continue;
+      end
+      @(negedge tb.clk_i);
+      #1ns;
+      if (memory.vif.req.aw_valid && memory.vif.rsp.aw_ready)
+        for (int r = 0; r < NumRings; r++)
+        if (inject[r] && scoreboard.rings[r].slot_of(memory.vif.req.aw.addr) >= 0) begin
+          memory.write_error_burst[memory.write_bursts] = 1;
+          inject[r] = 0;
+          injected[r]++;
+          $display("test %s: error response armed on %s burst at 0x%08x", name,
+                   scoreboard.rings[r].name, memory.vif.req.aw.addr);
+        end
+    end
+  endtask
+
+  // APB ownership between the software reader and the test steps
+  task lock();
+    forever begin
+      if (!bus_busy) begin
+        bus_busy = 1;
+        break;
+      end
+      wait (!bus_busy);
+    end
+  endtask
+
+  function void unlock();
+    bus_busy = 0;
+  endfunction
+
+  // Load a model under the bus lock
+  task load(rbl_image_builder builder);
+    load_reason_e expected;
+    lock();
+    load_model(builder, 1, 0, expected);
+    unlock();
+  endtask
+
+  task wait_until(real time_s);
+    while (ecg_time() < time_s) #1ms;
+  endtask
+
+  // Wait a number of clock cycles by time, not by edges
+  task wait_cycles(longint cycles);
+    #(122.07 * cycles);
+  endtask
+
+  // Hold WREADY low for a number of cycles
+  task hold_w(int unsigned cycles);
+    int unsigned saved = memory.w_stall;
+    memory.w_stall = 100;
+    wait_cycles(cycles);
+    memory.w_stall = saved;
+  endtask
+
+  // A soft reset in the middle of a snippet burst
+  task soft_reset_in_snippet();
+    longint stop = tb.cycle + 4000000;
+    while (tb.cycle < stop && !(memory.vif.req.w_valid && memory.aw_queue.size() > 0 &&
+                                scoreboard.rings[2].slot_of(
+        memory.aw_queue[0].ax.addr
+    ) >= 0))
+      wait_cycles(4);
+    lock();
+    $display("test %s: soft reset with a snippet burst in flight at cycle %0d", name, tb.cycle);
+    apb.soft_reset(1);
+    soft_resets++;
+    unlock();
+  endtask
+
+  virtual task scenario();
+    case (kind)
+      RecordsPauseModel: load(rbl_rhythm_images::ventricular(16'h0501, 1));
+      RecordsPausePlain: load(rbl_rhythm_images::ventricular(16'h0502, 0));
+      RecordsPauseNone: ;
+      RecordsRate: load(rbl_rhythm_images::ventricular(16'h0503, 0));
+      default:
+      load(rbl_rhythm_images::ventricular(16'h0504, kind == RecordsRandom || kind == RecordsFast));
+    endcase
+    set_run(1);
+    fork
+      run_for(seconds);
+      actions();
+    join
+    settle();
+  endtask
+
+  // Mid-run actions of each test
+  task actions();
+    case (kind)
+      RecordsRandom: begin
+        wait_until(first_beat + 1.0);
+        lock();
+        write_field("SNIPPET_REQUEST", 1);
+        unlock();
+        wait_until(first_beat + 2.5);
+        lock();
+        write_field("EVENT_ENABLE", 32'h1B);
+        unlock();
+        wait_until(first_beat + 3.2);
+        lock();
+        write_field("EVENT_ENABLE", 32'h1F);
+        write_field("SNIPPET_REQUEST", 1);
+        unlock();
+      end
+      RecordsSnippetStall: begin
+        wait_until(first_beat + 0.3);
+        repeat (6) begin
+          hold_w($urandom_range(800, 200));
+          wait_cycles($urandom_range(3000, 500));
+        end
+        reader_stopped[2] = 1;
+        $display("test %s: software stops reading the snippet ring", name);
+        wait_until(first_beat + 1.9);
+        reader_stopped[2] = 0;
+        $display("test %s: software reads the snippet ring again", name);
+      end
+      RecordsSnippetOvertaken: begin
+        wait_until(apexes[2] + 0.05);
+        $display("test %s: WREADY low for 4.3 s from %.3f s", name, ecg_time());
+        hold_w(4300 * 8192);
+      end
+      RecordsBusy: begin
+        wait_until(first_beat + 0.3);
+        for (int r = 0; r < NumRings; r++) inject[r] = 1;
+        wait_until(first_beat + 0.8);
+        reader_stopped = '{1, 1, 1};
+        $display("test %s: software stops reading every ring", name);
+        wait_until(first_beat + 1.8);
+        reader_stopped = '{0, 0, 0};
+        $display("test %s: software reads again", name);
+        wait_until(first_beat + 2.5);
+        soft_reset_in_snippet();
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Let the writes finish, read the last heads and the counters
+  task settle();
+    bit [31:0] value;
+    wait_cycles(3 * poll_cycles);
+    lock();
+    reader_on = 0;
+    reader_stopped = '{0, 0, 0};
+    poll();
+    wait_cycles(20000);
+    poll();
+    for (int r = 0; r < NumRings; r++) begin
+      apb.get_register("RING_DROPS", drops_read[r], r);
+      apb.get_register("RING_FAILED", failed_read[r], r);
+    end
+    read_field(12'h1B0, heart_rate_read);
+    read_field(12'h1B4, event_drops_read);
+    read_field(12'h1C8, truncated_read);
+    unlock();
+  endtask
+
+  // Published events of one kind
+  function int unsigned published(event_kind_e event_kind);
+    return records.kinds_published[event_kind];
+  endfunction
+
+  function bit expect_count(string what, int unsigned got, int unsigned low, int unsigned high);
+    if (got >= low && got <= high) return 1;
+    $display("test %s: %0d %s, expected %0d to %0d", name, got, what, low, high);
+    return 0;
+  endfunction
+
+  // Scripted kinds against the classes the model gave
+  function bit classes_match();
+    int unsigned wrong = 0;
+    foreach (records.classes[i]) begin
+      int  nearest = -1;
+      real at = (records.classes[i].tick - scoreboard.signal.path_delay_ticks) / 1000.0;
+      foreach (apexes[k])
+      if (nearest < 0 || (apexes[k] - at) * (apexes[k] - at) < (apexes[nearest] - at) * (apexes[nearest] - at))
+        nearest = k;
+      if (nearest < 0 || records.classes[i].no_model) continue;
+
+      // A fiducial far from every scripted apex is the detector's choice, not a class error
+      if ((apexes[nearest] - at) * (apexes[nearest] - at) > 0.06 * 0.06) begin
+        $display("test %s: beat %0d is %.3f s from the nearest scripted apex", name,
+                 records.classes[i].tick, apexes[nearest] - at);
+        continue;
+      end
+      if ((kinds[nearest] == rbl_ecg_source::BeatVentricular) != (records.classes[i].class_id == 2)) begin
+        wrong++;
+        $display("test %s: beat %0d near the %s beat at %.3f s has class %0d", name,
+                 records.classes[i].tick,
+                 kinds[nearest] == rbl_ecg_source::BeatVentricular ? "ventricular" : "normal",
+                 apexes[nearest], records.classes[i].class_id);
+      end
+    end
+    return wrong == 0;
+  endfunction
+
+  virtual function bit extra_checks();
+    bit ok = 1;
+    int unsigned expected_pauses;
+
+    // Every record produced is published, dropped or failed
+    for (int r = 1; r < NumRings; r++) begin
+      int unsigned unpublished = scoreboard.rings[r].produced_records.num();
+      records.check_counts(r, drops_read[r], failed_read[r]);
+      if (unpublished != drops_read[r] + failed_read[r]) begin
+        $display(
+            "test %s: %s ring has %0d records unaccounted for: %0d unpublished, RING_DROPS %0d, RING_FAILED %0d",
+            name, scoreboard.rings[r].name, unpublished - drops_read[r] - failed_read[r],
+            unpublished, drops_read[r], failed_read[r]);
+        ok = 0;
+      end
+      if (failed_read[r] != records.failed[r]) begin
+        $display("test %s: %s ring RING_FAILED %0d, %0d failed records published", name,
+                 scoreboard.rings[r].name, failed_read[r], records.failed[r]);
+        ok = 0;
+      end
+    end
+    if (heart_rate_read[15:0] != records.rhythm.heart_rate || event_drops_read[15:0] != records.rhythm.drops) begin
+      $display("test %s: HEART_RATE %0d, EVENT_DROPS %0d, model %0d and %0d", name,
+               heart_rate_read[15:0], event_drops_read[15:0], records.rhythm.heart_rate,
+               records.rhythm.drops);
+      ok = 0;
+    end
+    if (truncated_read[15:0] != records.truncated) begin
+      $display("test %s: SNIPPET_TRUNCATED %0d, %0d truncated snippets published", name,
+               truncated_read[15:0], records.truncated);
+      ok = 0;
+    end
+    if (scoreboard.beat.slot_overflows != 0) begin
+      $display("test %s: %0d slot overflows", name, scoreboard.beat.slot_overflows);
+      ok = 0;
+    end
+    if (!classes_match()) ok = 0;
+    $display(
+        "test %s: %0d events and %0d snippets published, %0d pause beats, %0d soft resets, %0d error clears",
+        name, records.published[1], records.published[2], scoreboard.pause_beats, soft_resets,
+        error_clears);
+
+    case (kind)
+      RecordsPauseModel, RecordsPausePlain, RecordsPauseNone: begin
+        ok &= expect_count("pause beat records", scoreboard.pause_beats, 1, 1);
+        ok &= expect_count("pause events", published(EventPause), 1, 1);
+        ok &= expect_count("beat records", scoreboard.beats, 1, 5);
+      end
+      RecordsRuns: begin
+        ok &= expect_count("ventricular run events", published(EventVentricularRun), 4, 4);
+        ok &= expect_count(
+            "ventricular run events expected", records.rhythm.due_events[EventVentricularRun], 4, 4
+        );
+      end
+      RecordsBigeminy: begin
+        ok &= expect_count("bigeminy events", published(EventBigeminy), 2, 2);
+        ok &= expect_count(
+            "bigeminy events expected", records.rhythm.due_events[EventBigeminy], 2, 2
+        );
+      end
+      RecordsRate: begin
+        int unsigned target = 16 * bpm;
+        ok &= expect_count(
+            "heart-rate events", published(EventHeartRate), apexes.size() - 1, apexes.size()
+        );
+        ok &= expect_count(
+            "HEART_RATE in 1/16 bpm",
+            heart_rate_read[15:0],
+            target - target / 100 - 1,
+            target + target / 100 + 1
+        );
+      end
+      RecordsRandom: begin
+        ok &= expect_count("snippets published", records.published[2], 6, 1000);
+        ok &= expect_count("events published", records.published[1], 5, 1000);
+      end
+      RecordsSnippetStall: begin
+        ok &= expect_count("snippets published", records.published[2], 5, 1000);
+        ok &= expect_count("snippet drops", drops_read[2], 1, 1000);
+      end
+      RecordsSnippetOvertaken: begin
+        ok &= expect_count("truncated snippets", records.truncated, 1, 2);
+        ok &= expect_count("snippets published", records.published[2], 2, 1000);
+      end
+      RecordsBusy: begin
+        for (int r = 0; r < NumRings; r++) begin
+          ok &= expect_count($sformatf("errors armed on ring %0d", r), injected[r], 1, 1);
+          ok &= expect_count($sformatf("drops on ring %0d", r), drops_read[r], 1, 100000);
+        end
+        ok &= expect_count("failed events", records.failed[1], 1, 1);
+        ok &= expect_count("failed snippets", records.failed[2], 1, 1);
+        ok &= expect_count("soft resets", soft_resets, 1, 1);
+        ok &= expect_count("zero-strobe beats", memory.zero_strobe_beats, 0, 100000);
+      end
+      default: ok &= expect_count("snippets published", records.published[2], 8, 1000);
+    endcase
+    return ok;
+  endfunction
+
+endclass

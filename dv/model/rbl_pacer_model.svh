@@ -1,0 +1,207 @@
+// Pacer detector reference model
+
+class rbl_pacer_model;
+
+  localparam int unsigned GuardSamples = 64;
+  localparam int unsigned HoldSamples = 48;
+  localparam int unsigned GatherSamples = 3;
+  localparam int unsigned WidthLimit = 40;
+  localparam int unsigned BlankStart = 3;
+  localparam int unsigned TimingSpan = 20;
+  localparam longint RailLevel = 64'd1 << 19;
+
+  typedef struct {
+    tick_t tick;
+    int unsigned phase;
+  } stamp_t;
+
+  // Registers
+  bit enable = 1'b1;
+  logic [15:0] slope_threshold = 16'd1800;
+  logic [7:0] width_min = 8'd1;
+  logic [7:0] width_max = 8'd36;
+  logic [7:0] blank_length = 8'd24;
+  logic [NumLeads-1:0] lead_enable = '1;
+
+  // Per-lead state
+  longint previous[NumLeads];
+  int unsigned guard[NumLeads];
+  bit armed[NumLeads];
+  bit rising[NumLeads];
+  int unsigned age[NumLeads];
+  stamp_t onset[NumLeads];
+
+  // Shared state
+  longint unsigned sample_count;
+  int unsigned hold;
+  int unsigned gather;
+  logic [NumLeads-1:0] gather_leads;
+  stamp_t gather_onset;
+  bit window_valid;
+  tick_t window_first;
+  tick_t window_last;
+
+  // Outputs
+  int unsigned count;
+  pacer_mark_t marks[$];
+  blank_t blanks[$];
+  blank_t window;
+
+  function new();
+    reset();
+  endfunction
+
+  // rst_ni and clear_i
+  function void reset();
+    start_run();
+    window_valid = 1'b0;
+    window_first = '0;
+    window_last = '0;
+    window = '0;
+    count = 0;
+  endfunction
+
+  // State at the first sample of a run
+  function void start_run();
+    foreach (previous[lead]) begin
+      previous[lead] = 0;
+      guard[lead] = GuardSamples;
+      armed[lead] = 1'b0;
+      rising[lead] = 1'b0;
+      age[lead] = 0;
+      onset[lead] = '{default: 0};
+    end
+    sample_count = 0;
+    clear_gather();
+  endfunction
+
+  function void clear_gather();
+    hold = 0;
+    gather = 0;
+    gather_leads = '0;
+    gather_onset = '{default: 0};
+  endfunction
+
+  static function bit earlier(stamp_t a, stamp_t b);
+    return (a.tick < b.tick) || (a.tick == b.tick && a.phase < b.phase);
+  endfunction
+
+  // Take one accepted CIC strobe, returns 1 when it emits a mark
+  function bit push(longint value[NumLeads], tick_t timebase, logic [NumLeads-1:0] usable);
+    int unsigned low = (width_min == 0) ? 1 : width_min;
+    int unsigned high = (width_max > WidthLimit) ? WidthLimit : width_max;
+    longint threshold = longint'(slope_threshold);
+    bit hold_clear = (hold == 0);
+    logic [NumLeads-1:0] hits = '0;
+    stamp_t stamp;
+    bit emitted = 1'b0;
+
+    stamp.tick = timebase;
+    stamp.phase = sample_count % 16;
+
+    foreach (previous[lead]) begin
+      longint difference = value[lead] - previous[lead];
+      bit rises = difference > threshold;
+      bit falls = difference < -threshold;
+      bit railed = (value[lead] >= RailLevel) || (value[lead] <= -RailLevel);
+      int unsigned guard_read = guard[lead];
+      bit in_use;
+
+      previous[lead] = value[lead];
+      guard[lead] = railed ? GuardSamples : (guard[lead] > 0 ? guard[lead] - 1 : 0);
+      in_use = enable && lead_enable[lead] && usable[lead] && guard_read == 0 && !railed;
+
+      // Width test on the state before the sample
+      if (!in_use) begin
+        armed[lead] = 1'b0;
+      end else if (armed[lead]) begin
+        int unsigned k = age[lead] + 1;
+        bit opposite = rising[lead] ? falls : rises;
+        if (opposite || k > high) begin
+          if (opposite && k >= low && k <= high) hits[lead] = 1'b1;
+          armed[lead] = 1'b0;
+        end else begin
+          age[lead] = k;
+        end
+      end else if (hold_clear && (rises || falls)) begin
+        armed[lead] = 1'b1;
+        rising[lead] = rises;
+        age[lead] = 0;
+        onset[lead] = stamp;
+      end
+    end
+
+    // Gather the hits of three samples into one mark
+    if (!enable) begin
+      clear_gather();
+    end else begin
+      if (gather == 0 && hits != '0) begin
+        gather = 1;
+        hold = HoldSamples;
+      end else if (gather != 0) begin
+        gather++;
+        if (hold > 0) hold--;
+      end else if (hold > 0) begin
+        hold--;
+      end
+
+      foreach (hits[lead])
+        if (hits[lead]) begin
+          if (gather_leads == '0 || earlier(onset[lead], gather_onset)) gather_onset = onset[lead];
+          gather_leads[lead] = 1'b1;
+        end
+
+      if (gather == GatherSamples) begin
+        emit();
+        emitted = 1'b1;
+        foreach (armed[lead]) armed[lead] = 1'b0;
+        gather = 0;
+        gather_leads = '0;
+      end
+    end
+
+    sample_count++;
+    return emitted;
+  endfunction
+
+  // Mark, count and blanking window
+  function void emit();
+    pacer_mark_t mark;
+    int unsigned length = (blank_length == 0) ? 1 : blank_length;
+    tick_t first = gather_onset.tick + BlankStart;
+    tick_t last = first + length - 1;
+    tick_t timing_first;
+
+    mark.tick = gather_onset.tick;
+    mark.phase = 4'(gather_onset.phase);
+    mark.leads = gather_leads;
+    marks.push_back(mark);
+    count++;
+
+    // Merge with the latest window across the gaps the pacer page gives for each domain
+    timing_first = first;
+    if (window_valid && first <= window_last + 25) timing_first = window.timing.first;
+    if (window_valid && first <= window_last + 5) begin
+      first = window_first;
+      if (window_last > last) last = window_last;
+    end
+    window_valid = 1'b1;
+    window_first = first;
+    window_last = last;
+    window.energy.first = first;
+    window.energy.last = last;
+    window.timing.first = timing_first;
+    window.timing.last = last + TimingSpan;
+    blanks.push_back(window);
+  endfunction
+
+  // A tick inside the latest window of its domain is blanked
+  function bit energy_blanked(tick_t index);
+    return window_valid && index >= window.energy.first && index <= window.energy.last;
+  endfunction
+
+  function bit timing_blanked(tick_t index);
+    return window_valid && index >= window.timing.first && index <= window.timing.last;
+  endfunction
+
+endclass

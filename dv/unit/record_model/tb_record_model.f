@@ -1,0 +1,3 @@
++incdir+dv/env
++incdir+dv/model
+dv/unit/record_model/tb_record_model.sv

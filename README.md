@@ -9,23 +9,21 @@ boosted tree ensemble and writes beat records to ring buffers in system
 memory over AXI4. Software controls it over APB4.
 
 ```
- mod_data_i[2:0]                                                       rsync_o
-      |                                                                   ^
-      v                                                                   |
- +-----------+ 1 kHz +-------------+   +----------------+ tick bus +--------------+
- | decimator |------>| cond_engine |-->| signal_quality |--------->| qrs_detector |
- +-----------+       +-------------+   +----------------+    |     +--------------+
-                                                              |         | fiducials, watermark
-                                                              v         v
-                                              +-----------------+   +--------------+  beats  +---------------+
-                                              | lifting_engine  |<--| beat_tracker |-------->| record_writer |--> AXI AW/W/B
-                                              | (history RAMs)  |   +--------------+         +---------------+
-                                              +-----------------+     | posts  ^ verdicts
-                                                                      v        |
-                                 AXI AR/R --> +-------------+ nodes +-------------+
-                                              | model_store |------>| tree_engine |
-                                              +-------------+       +-------------+
- APB4 <--> rbl_regs (registers, timebase, interrupts, soft reset)          irq_o
+ mod_data_i --> decimator --1 kHz--> cond_engine --> signal_quality --tick bus--> qrs_detector --> rsync_o
+                 |    |                                       |                     ^    ^   |
+                 |    +--timing branch--------------------------------------------------+    |   | fiducials
+                 +--16 kHz--> pacer_detector --blanking windows-------------------------+    |   v
+                                  |                           +--> lifting_engine <--reads-- beat_tracker --posts--> tree_engine <-- model_store <-- AXI R
+                                  | marks                             (history)                 |   ^  verdicts      |
+                                  v                                      ^                      |   +----------------+
+                               rhythm <--------- beat records -----------|----------------------+
+                                  | events                               | snippet reads        | beat records
+                                  v                                      |                      v
+                            record_writer <------------------------ snippet_reader <------------+
+                                  |
+                                  v  AXI AW/W/B (beat, event and snippet rings)
+
+ APB4 <--> rbl_regs (registers, timebase, interrupts, soft reset) --> irq_o
 ```
 
 ## Features
@@ -44,11 +42,16 @@ memory over AXI4. Software controls it over APB4.
 - Boosted tree evaluation on two lanes as features arrive, verdicts in
   fiducial order, and a loader that checks CRC, structure and the verdict
   budget before an atomic bank swap.
-- Beat records in an AXI4 ring with drop and error accounting, APB4
-  registers, a 48-bit timebase, interrupts and a draining soft reset.
-
-Pacer detection, rhythm events and snippets are not built yet (see
-`doc/known_issues.rst`).
+- An R-sync timing branch on the decimator's FIR engine: a 21-tap
+  linear-phase FIR that rejects the mains frequency of the notch setting and
+  its harmonics, a 13-point least-squares sub-tick fit and R-sync timed to the
+  clock cycle, independent of the high-pass and low-pass settings.
+- Pacer pulse detection at 16 kHz with marks, a pulse count and blanking
+  windows for the QRS detector.
+- Heart-rate, pause, ventricular-run, bigeminy and pacer events.
+- Beat, event and snippet records in three AXI4 rings with drop and error
+  accounting, APB4 registers, a 48-bit timebase, interrupts and a draining
+  soft reset.
 
 The documents in `doc/` specify the block: `design.rst` (units, schedule,
 messages), `interface.rst` (ports and registers), `model_image.rst`,
@@ -67,14 +70,19 @@ make lint test elab mutants
   (`rtl/rbl_sim.f`); every waiver in `rtl/lint.vlt` carries its reason.
 - `make test` builds every testbench with Verilator (assertions on, random
   initial state) and runs every test listed in `dv/lists/*.txt` on fixed
-  seeds, in parallel. A test named in `dv/known_failures.txt` is listed in
-  the known issues and is reported without failing the run. The top-level
-  tests simulate about one second of ECG per minute, so the whole run takes
-  about 20 minutes on 8 cores.
+  seeds, in parallel, long whole-path tests first. A test named in
+  `dv/known_failures.txt` is listed in the known issues and is reported
+  without failing the run. Each top-level test prints the simulated seconds
+  per wall second at its end.
 - `make elab` reads the whole design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make mutants` applies each deliberate test bug of `dv/mutants.tsv` to a
   copy of the RTL and runs the test that should catch it.
+- `make synth` (outside CI) synthesizes the whole design with the OpenROAD
+  flow's synthesis step for ASAP7, maps the history and model store arrays to
+  `fakeram7_2048x39` macros, and times the netlist with OpenSTA at the slow
+  corner. It fails on negative slack, a missing or unparsed report, a macro
+  count other than 10, or an unmapped memory.
 
 The filter design scripts and the conditioning checks use NumPy and SciPy,
 which `.ci/run` installs into `build/venv`.
@@ -101,5 +109,5 @@ Every figure below was measured by `make test` in the test named, except where t
 | `dv/` | reference model, environment, unit and top-level testbenches, test lists, mutant table |
 | `doc/` | specification in reStructuredText |
 | `scripts/` | filter design, synthetic ECG, test runner, mutant runner |
-| `syn/` | elaboration script and the RAM macro black box |
+| `syn/` | elaboration script, RAM macro black box, synthesis configuration, constraints and timing script |
 | `sw/` | C register header |
