@@ -34,9 +34,23 @@ class rbl_pacer_checker;
     count_expected = 0;
   endfunction
 
+  // Cycle in which clear_i forces rsync_o low
+  longint clear_fall_cycle = -1;
+
   // rst_ni or clear_i at the detector
-  function void detector_reset();
+  function void detector_reset(bit clear, longint cycle);
+
+    // Cancel the edges still pending, which the model queued at their tick
+    foreach (scoreboard.signal.rsync_edge_queue[i]) begin
+      rbl_qrs_model::edge_t expected = scoreboard.signal.rsync_edge_queue[i];
+      longint due = tick_cycle.exists(expected.tick) ? tick_cycle[expected.tick] + 28 + expected.offset : -1;
+      if (due >= 0 && due < cycle)
+        scoreboard.fail("rsync", $sformatf("expected edge to %0d at tick %0d offset %0d (cycle %0d) never came before the reset in cycle %0d",
+                        expected.level, expected.tick, expected.offset, due, cycle));
+    end
+    scoreboard.signal.rsync_edge_queue.delete();
     tick_cycle.delete();
+    clear_fall_cycle = clear ? cycle + 1 : -1;
   endfunction
 
   function void check_mark(pacer_mark_t got, logic [31:0] count);
@@ -101,6 +115,10 @@ class rbl_pacer_checker;
     rbl_qrs_model::edge_t expected;
     longint due;
     edges++;
+
+    // Take the fall that clear_i forces in the next cycle
+    if (level == 1'b0 && cycle == clear_fall_cycle) return;
+
     if (scoreboard.signal.rsync_edge_queue.size() == 0) begin
       scoreboard.fail("rsync", $sformatf("unexpected R-sync edge to %b", level));
       return;
@@ -110,6 +128,11 @@ class rbl_pacer_checker;
     if (level != expected.level || cycle != due)
       scoreboard.fail("rsync", $sformatf("expected edge to %0d at tick %0d offset %0d (cycle %0d), got %b at cycle %0d",
                       expected.level, expected.tick, expected.offset, due, level, cycle));
+  endfunction
+
+  // rsync_o must be low from the cycle after clear_i
+  function void rsync_high(longint cycle);
+    if (cycle == clear_fall_cycle) scoreboard.fail("rsync", $sformatf("rsync_o still high in cycle %0d, after clear_i", cycle));
   endfunction
 
   function void report();

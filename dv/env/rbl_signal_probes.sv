@@ -66,10 +66,11 @@ module rbl_rsync_probe
 
   always @(negedge clk_i) begin
     if (rbl_pacer_checker::active != null) begin
-      if (!rst_ni || clear_i) rbl_pacer_checker::active.detector_reset();
+      if (!rst_ni || clear_i) rbl_pacer_checker::active.detector_reset(rst_ni, cycle);
       else begin
         if (tick_valid_i) rbl_pacer_checker::active.detector_tick(tick_i.index, cycle);
         if (rsync_o !== rsync_seen) rbl_pacer_checker::active.rsync_edge(rsync_o, cycle);
+        else if (rsync_o !== 1'b0) rbl_pacer_checker::active.rsync_high(cycle);
       end
     end
     rsync_seen = rst_ni ? rsync_o : 1'b0;

@@ -16,11 +16,11 @@ class rbl_pacer_model;
   } stamp_t;
 
   // Registers
-  bit enable = 1'b1;
-  logic [15:0] slope_threshold = 16'd1800;
-  logic [7:0] width_min = 8'd1;
-  logic [7:0] width_max = 8'd36;
-  logic [7:0] blank_length = 8'd24;
+  bit enable = PacerEnableDefault;
+  logic [15:0] slope_threshold = PacerSlopeDefault;
+  logic [7:0] width_min = PacerWidthMinDefault;
+  logic [7:0] width_max = PacerWidthMaxDefault;
+  logic [7:0] blank_length = PacerBlankDefault;
   logic [NumLeads-1:0] lead_enable = '1;
 
   // Per-lead state

@@ -964,9 +964,9 @@ module tb_signal_model;
     pacer = new();
     check(run_pulses(pacer, '{40}, '{5}, 5000, 3'b001, 3'b111, 200) == 0, "pacer: guard of 64 samples");
     pacer = new();
-    check(run_pulses(pacer, '{100}, '{5}, 1800, 3'b001, 3'b111, 200) == 0, "pacer: slope must exceed the threshold");
+    check(run_pulses(pacer, '{100}, '{5}, 2200, 3'b001, 3'b111, 200) == 0, "pacer: slope must exceed the threshold");
     pacer = new();
-    check(run_pulses(pacer, '{100}, '{5}, 1801, 3'b001, 3'b111, 200) == 1, "pacer: slope of threshold plus one");
+    check(run_pulses(pacer, '{100}, '{5}, 2201, 3'b001, 3'b111, 200) == 1, "pacer: slope of threshold plus one");
 
     // Width limits: 36 is the longest, 37 disarms
     pacer = new();

@@ -43,11 +43,11 @@ module tb_signal_path;
   logic [7:0] rsync_width = 8'd10;
   logic [11:0] refractory = 12'd200;
   logic [11:0] pause = 12'd2000;
-  logic pacer_enable = 1'b1;
-  logic [15:0] pacer_slope = 16'd1800;
-  logic [7:0] pacer_width_min = 8'd1;
-  logic [7:0] pacer_width_max = 8'd36;
-  logic [7:0] pacer_blank = 8'd24;
+  logic pacer_enable = PacerEnableDefault;
+  logic [15:0] pacer_slope = PacerSlopeDefault;
+  logic [7:0] pacer_width_min = PacerWidthMinDefault;
+  logic [7:0] pacer_width_max = PacerWidthMaxDefault;
+  logic [7:0] pacer_blank = PacerBlankDefault;
 
   // Unit connections as in rbl_top
   logic mod_clk;
@@ -615,6 +615,13 @@ module tb_signal_path;
     foreach (modulators[lead]) modulators[lead] = new();
     model = new();
     model.quality_on_strobe = 1'b1;
+
+    // Mirror the pacer settings
+    model.set_pacer_enable(pacer_enable);
+    model.set_pacer_slope(pacer_slope);
+    model.set_pacer_width(pacer_width_min, pacer_width_max);
+    model.set_pacer_blank(pacer_blank);
+
     void'($value$plusargs("trace_from=%d", model.qrs.trace_from));
     void'($value$plusargs("trace_to=%d", model.qrs.trace_to));
 
