@@ -94,12 +94,18 @@ Every figure below was measured by `make test` in the test named, except where t
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Conditioned sample error against a double-precision model | 2 LSB | 0.5 LSB, every setting, 1-LSB step into 0.05 Hz included | `cond_*` |
-| QRS sensitivity and positive predictivity | 99.5 % each | 100 % and 100 % over 2,997 beats of the listed records | `qrs_stats_*` and the other `qrs_*` tests |
-| R-sync latency from the R apex at the modulator input | under 50 ms | 35.7 to 39.5 ms at 30 to 240 bpm | `top_rsync_30`, `top_rsync_60`, `top_rsync_120`, `top_rsync_240` |
-| R-sync jitter | one tick | 3.4 to 3.8 ms across narrow and wide beats (missed, see the known issues) | `top_rsync_*`, `signal_model_rsync` |
-| Verdict after the beat's last feature | 256 cycles | at most 225 cycles at the loader's budget edge, at most 30 cycles in top-level traffic | `tree_latency`, `top_*` |
+| QRS sensitivity and positive predictivity, detector bench | 99.5 % each | 100 % and 100 % over 1,251 beats of the listed records, paced records included | `qrs_stats_*` and the other `qrs_*` tests |
+| QRS sensitivity and positive predictivity, paced records through the pacer path | 99.5 % each | 88.2 % in one measure on each of two short records (missed, see the known issues) | `signal_path_paced_a`, `signal_path_paced_b` |
+| R-sync latency from the R apex at the modulator input | under 50 ms | 41.1 to 48.1 ms at 30 to 240 bpm, 43.2 to 43.5 ms on narrow complexes | `qrs_apex_*`, `signal_path_rsync_*` |
+| R-sync jitter | one tick | 0.22 ms on narrow complexes, 1.3 to 2.9 ms on mixed records (missed, see the known issues) | `qrs_apex_narrow_low_noise`, `qrs_apex_mix_*`, `signal_path_rsync_*` |
+| Verdict after the beat's last feature | 256 cycles | 224 cycles with budget-edge models swapped during 240 ms RR and AXI stalls, 47 cycles with random accepted models | `top_budget_edge`, `top_budget_random`, `tree_latency` |
 | Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
+| Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
+| Cells and area after synthesis for ASAP7 | | 339,456 cells, 79,633 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
+| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 24.7 ns, hold met, before placement (data pins only) | `make synth` |
+| Top-level simulation speed | | 0.009 to 0.012 simulated seconds per wall second | every `top_*` test |
+| `make test` wall time | 10 minutes on 8 cores | about 50 minutes on 8 cores (missed, see the known issues) | `make test` |
 
 ## Repository
 
