@@ -102,7 +102,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 339,456 cells, 79,633 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 341,203 cells, 79,724 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 24.7 ns, hold met, before placement (data pins only) | `make synth` |
 | Top-level simulation speed | | 0.009 to 0.012 simulated seconds per wall second | every `top_*` test |
 | `make test` wall time | 10 minutes on 8 cores | about 50 minutes on 8 cores (missed, see the known issues) | `make test` |
