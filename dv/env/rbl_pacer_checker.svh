@@ -21,8 +21,9 @@ class rbl_pacer_checker;
   // Strobe cycles of the detector's ticks, for the R-sync edge cycles
   longint tick_cycle[tick_t];
 
-  // Every mark seen, for scoring against the stimulus
+  // Every mark and window seen, for scoring against the stimulus
   pacer_mark_t mark_log[$];
+  blank_t blank_log[$];
 
   function new(rbl_scoreboard scoreboard);
     this.scoreboard = scoreboard;
@@ -73,6 +74,7 @@ class rbl_pacer_checker;
   function void check_blank(blank_t got);
     blank_t expected;
     windows++;
+    blank_log.push_back(got);
     if (scoreboard.signal.blank_queue.size() == 0) begin
       scoreboard.fail("pacer window", "unexpected blanking window");
       return;

@@ -75,7 +75,24 @@ class rbl_test_base;
 
   // Registers with their model mirrors
   task write_register(string field, bit [31:0] value, int unsigned ring = 0);
-    apb.set_register(field, value, ring);
+    logic [11:0] pacer_address;
+
+    // Write the pacer fields by address, because the APB driver does not name them
+    case (field)
+      "PACER_CTRL": pacer_address = 12'h180;
+      "PACER_SLOPE": pacer_address = 12'h184;
+      "PACER_WIDTH": pacer_address = 12'h188;
+      "PACER_BLANK": pacer_address = 12'h18C;
+      default: pacer_address = '0;
+    endcase
+    if (pacer_address != '0) begin
+      bit error;
+      apb.write(pacer_address, value, error);
+      if (error) scoreboard.fail("apb", $sformatf("write of 0x%08x to %s refused", value, field));
+    end else begin
+      apb.set_register(field, value, ring);
+    end
+
     case (field)
       "PAUSE": begin
         scoreboard.signal.set_pause(value);
@@ -93,6 +110,10 @@ class rbl_test_base;
       "FLAT_THRESHOLD": scoreboard.signal.set_flat_threshold(value);
       "NOISE_THRESHOLD": scoreboard.signal.set_noise_threshold(value);
       "RING_TAIL": scoreboard.rings[ring].tail = value;
+      "PACER_CTRL": scoreboard.signal.set_pacer_enable(value[0]);
+      "PACER_SLOPE": scoreboard.signal.set_pacer_slope(value[15:0]);
+      "PACER_WIDTH": scoreboard.signal.set_pacer_width(value[7:0], value[15:8]);
+      "PACER_BLANK": scoreboard.signal.set_pacer_blank(value[7:0]);
       default: ;
     endcase
   endtask

@@ -75,9 +75,33 @@ class rbl_test_pacer extends rbl_test_base;
 
   virtual task scenario();
     load_reason_e expected;
+
+    // Trace the detector model over a tick range, set after the hard reset that renews the model
+    void'($value$plusargs("trace_from=%d", scoreboard.signal.qrs.trace_from));
+    void'($value$plusargs("trace_to=%d", scoreboard.signal.qrs.trace_to));
     load_model(random_model(16'h0601, 16, 16, 4), 1, 0, expected);
+
+    // Write the pacer registers with their reset values, so the record also runs the register path
+    if (kind == PacerRecord) begin
+      write_register("PACER_CTRL", 32'd1);
+      write_register("PACER_SLOPE", 32'(PacerSlopeDefault));
+      write_register("PACER_WIDTH", {16'd0, PacerWidthMaxDefault, PacerWidthMinDefault});
+      write_register("PACER_BLANK", 32'(PacerBlankDefault));
+    end
     set_run(1);
     run_for(seconds);
+    if (kind == PacerRecord) check_count();
+  endtask
+
+  // Compare PACER_COUNT with the marks seen
+  task check_count();
+    logic [31:0] count;
+    bit error;
+    apb.read(12'h190, count, error);
+    $display("test %s: PACER_COUNT %0d, %0d marks seen", name, count, scoreboard.pacer_checker.marks);
+    if (error || count != scoreboard.pacer_checker.marks)
+      scoreboard.fail("pacer count", $sformatf("PACER_COUNT read %0d%s, %0d marks seen", count, error ? " with pslverr" : "",
+                      scoreboard.pacer_checker.marks));
   endtask
 
   virtual function bit extra_checks();
@@ -93,6 +117,7 @@ class rbl_test_pacer extends rbl_test_base;
     foreach (scoreboard.fiducial_ticks[i]) ticks.push_back(scoreboard.fiducial_ticks[i]);
     scoreboard.signal.match_beats(truth, ticks, 0.1, sensitivity, predictivity, 2.8, ecg_time() - 0.4);
     if (sensitivity < 0.995 || predictivity < 0.995) passed = 0;
+    explain_errors();
 
     // One mark for every spike and none elsewhere
     if (!score_marks(0.0, ecg_time() - 0.1)) passed = 0;
@@ -140,6 +165,61 @@ class rbl_test_pacer extends rbl_test_base;
       end
     $display("test %s: %0d spikes marked, %0d missed, %0d false marks", name, matched, missed, false_marks);
     return missed == 0 && false_marks == 0;
+  endfunction
+
+  static function real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // Describe the nearest true beat to an input time
+  function string beat_near(real time_s);
+    real truth[$];
+    int best = -1;
+    mixed.r_peaks(truth, ecg_time());
+    foreach (truth[k]) if (best < 0 || magnitude(truth[k] - time_s) < magnitude(truth[best] - time_s)) best = k;
+    if (best < 0) return "no beat";
+    return $sformatf("beat at %.4f s (tick %.1f, %.1f ms away)", truth[best], scoreboard.signal.tick_of_time(truth[best]),
+                     (truth[best] - time_s) * 1.0e3);
+  endfunction
+
+  // Describe the nearest spike, with its mark and window
+  function string spike_near(real time_s);
+    pacer_mark_t marks[$] = scoreboard.pacer_checker.mark_log;
+    blank_t blanks[$] = scoreboard.pacer_checker.blank_log;
+    int best = -1;
+    string text;
+    foreach (mixed.spikes[i])
+      if (best < 0 || magnitude(mixed.spikes[i].start - time_s) < magnitude(mixed.spikes[best].start - time_s)) best = i;
+    if (best < 0) return "no spike";
+    text = $sformatf("%s spike at %.4f s (%.1f ms away), %.3f ms, %.0f/%.0f/%.0f uV", mixed.spikes[best].kind.name(),
+                     mixed.spikes[best].start, (mixed.spikes[best].start - time_s) * 1.0e3, mixed.spikes[best].width * 1.0e3,
+                     mixed.spikes[best].amplitude[0] * 144.0e3, mixed.spikes[best].amplitude[1] * 144.0e3,
+                     mixed.spikes[best].amplitude[2] * 144.0e3);
+    foreach (marks[m])
+      if (m < blanks.size() && mark_time(marks[m]) >= mixed.spikes[best].start - 0.5e-3 &&
+          mark_time(marks[m]) <= mixed.spikes[best].start + 0.6e-3)
+        return $sformatf("%s, mark tick %0d phase %0d leads %b, window energy %0d..%0d timing %0d..%0d", text, marks[m].tick,
+                         marks[m].phase, marks[m].leads, blanks[m].energy.first, blanks[m].energy.last,
+                         blanks[m].timing.first, blanks[m].timing.last);
+    return {text, ", no mark"};
+  endfunction
+
+  // Print every missed beat and false detection with the nearest spike and beat
+  function void explain_errors();
+    rbl_signal_model signal = scoreboard.signal;
+    foreach (mixed.lead_offs[i])
+      $display("test %s: lead %0d off from %.4f s (tick %.1f) to %.4f s (tick %.1f)", name, mixed.lead_offs[i].lead,
+               mixed.lead_offs[i].start, signal.tick_of_time(mixed.lead_offs[i].start), mixed.lead_offs[i].stop,
+               signal.tick_of_time(mixed.lead_offs[i].stop));
+    foreach (signal.missed_times[i]) begin
+      $display("test %s: missed %s", name, beat_near(signal.missed_times[i]));
+      $display("test %s:   nearest %s", name, spike_near(signal.missed_times[i]));
+    end
+    foreach (signal.false_ticks[i]) begin
+      real at = (real'(signal.false_ticks[i]) - signal.path_delay_ticks) / 1000.0 + signal.tick_zero_s;
+      $display("test %s: false detection at tick %0d (%.4f s), nearest %s", name, signal.false_ticks[i], at, beat_near(at));
+      $display("test %s:   nearest %s", name, spike_near(at));
+    end
   endfunction
 
   // Beats away from every spike keep their R-sync latency within one sample

@@ -524,8 +524,8 @@ class rbl_qrs_model;
       fallback = '{default: 0};
       energy_peak = smoothed_now;
 
-      // Set an old span maximum aside, so the complex after the crossing can take over
-      if (n - candidate.tick > delay) begin
+      // Set aside an old span maximum, or one with a marked tick after it, so the complex after the crossing can take over
+      if (n - candidate.tick > delay || longint'(since) < longint'(n - candidate.tick)) begin
         fallback = candidate;
         candidate.valid = 1'b1;
         candidate.value = peak;

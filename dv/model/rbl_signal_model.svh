@@ -49,6 +49,10 @@ class rbl_signal_model;
   int unsigned total_missed;
   int unsigned total_false;
 
+  // Missed beats and false detections of the latest call
+  real missed_times[$];
+  tick_t false_ticks[$];
+
   bit run;
   tick_t timebase;
   pending_t pending[$];
@@ -324,6 +328,8 @@ class rbl_signal_model;
     int first = 0;
 
     used = new[fiducial_ticks.size()];
+    missed_times.delete();
+    false_ticks.delete();
     foreach (truth_times[i]) begin
       real expected = tick_of_time(truth_times[i]);
       int best = -1;
@@ -346,6 +352,7 @@ class rbl_signal_model;
         true_positive++;
       end else begin
         missed++;
+        missed_times.push_back(truth_times[i]);
         $display("match: missed beat at %.3f s (tick %.1f)", truth_times[i], expected);
       end
     end
@@ -353,6 +360,7 @@ class rbl_signal_model;
     foreach (fiducial_ticks[j])
       if (!used[j] && real'(fiducial_ticks[j]) >= score_from && real'(fiducial_ticks[j]) <= score_until) begin
         false_positive++;
+        false_ticks.push_back(fiducial_ticks[j]);
         $display("match: false detection at tick %0d (%.3f s)", fiducial_ticks[j],
                  (real'(fiducial_ticks[j]) - path_delay_ticks) / 1000.0 + tick_zero_s);
       end

@@ -541,6 +541,8 @@ module tb_signal_path;
     int matched = 0;
     int missed = 0;
     int false_marks = 0;
+    int false_by_cause[string];
+    string causes[3] = '{"at lead-off transitions", "in muscle noise bursts", "elsewhere, near complexes"};
     bit used[];
     bit passed = 1'b1;
 
@@ -549,6 +551,7 @@ module tb_signal_path;
       model.tick_zero_s = 0.0;
       model.match_beats(truth, fiducial_ticks, 0.1, sensitivity, predictivity, from_s, until_s - 0.3);
       if (sensitivity < 0.995 || predictivity < 0.995) passed = 1'b0;
+      explain_errors(until_s);
     end
 
     used = new[mark_log.size()];
@@ -575,12 +578,28 @@ module tb_signal_path;
     end
     foreach (mark_log[m])
       if (!used[m] && mark_time(mark_log[m]) >= from_s && mark_time(mark_log[m]) <= until_s - 0.1) begin
+        string cause = false_mark_cause(mark_time(mark_log[m]));
         false_marks++;
-        $display("pacer: false mark at tick %0d phase %0d (%.4f s), leads %b", mark_log[m].tick, mark_log[m].phase,
-                 mark_time(mark_log[m]), mark_log[m].leads);
+        false_by_cause[cause] = false_by_cause.exists(cause) ? false_by_cause[cause] + 1 : 1;
+        $display("pacer: false mark at tick %0d phase %0d (%.4f s), leads %b, %s", mark_log[m].tick, mark_log[m].phase,
+                 mark_time(mark_log[m]), mark_log[m].leads, cause);
       end
     $display("pacer: %0d spikes marked, %0d missed, %0d false marks", matched, missed, false_marks);
+    foreach (causes[c])
+      $display("pacer: %0d false marks %s", false_by_cause.exists(causes[c]) ? false_by_cause[causes[c]] : 0, causes[c]);
     return passed && missed == 0 && false_marks == 0;
+  endfunction
+
+  // Name the condition around a false mark: a lead-off step and the 0.3 s after it, a noise burst, or neither
+  function automatic string false_mark_cause(real time_s);
+    foreach (source.lead_offs[i]) begin
+      if (time_s >= source.lead_offs[i].start - 0.01 && time_s <= source.lead_offs[i].start + 0.3) return "at lead-off transitions";
+      if (source.lead_offs[i].stop >= 0.0 && time_s >= source.lead_offs[i].stop - 0.01 && time_s <= source.lead_offs[i].stop + 0.3)
+        return "at lead-off transitions";
+    end
+    foreach (source.bursts[i])
+      if (time_s >= source.bursts[i].start - 0.01 && time_s <= source.bursts[i].stop + 0.01) return "in muscle noise bursts";
+    return "elsewhere, near complexes";
   endfunction
 
   // Input time of a mark's onset: CIC sample n ends at bit 32 n + 31 and is centred 62 bits earlier
@@ -589,7 +608,75 @@ module tb_signal_path;
   endfunction
 
   pacer_mark_t mark_log[$];
-  always @(negedge clk) if (rst_n && mark_valid) mark_log.push_back(mark);
+  blank_t blank_log[$];
+  always @(negedge clk) if (rst_n && mark_valid) begin
+    mark_log.push_back(mark);
+    blank_log.push_back(blank);
+  end
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // Describe the nearest true beat to an input time
+  function automatic string beat_near(real time_s, real until_s);
+    real truth[$];
+    rbl_ecg_mixed::shape_e shapes[$];
+    int best = -1;
+    source.r_peaks(truth, until_s);
+    source.beat_shapes(shapes, until_s);
+    foreach (truth[k])
+      if (best < 0 || magnitude(truth[k] - time_s) < magnitude(truth[best] - time_s)) best = k;
+    if (best < 0) return "no beat";
+    return $sformatf("%s beat at %.4f s (tick %.1f, %.1f ms)", best < shapes.size() ? rbl_ecg_mixed::shape_name(shapes[best]) : "?",
+                     truth[best], model.tick_of_time(truth[best]), (truth[best] - time_s) * 1.0e3);
+  endfunction
+
+  // Describe the nearest spike, with its mark and window
+  function automatic string spike_near(real time_s);
+    int best = -1;
+    string text;
+    foreach (source.spikes[i])
+      if (best < 0 || magnitude(source.spikes[i].start - time_s) < magnitude(source.spikes[best].start - time_s)) best = i;
+    if (best < 0) return "no spike";
+    text = $sformatf("%s spike at %.4f s (%.1f ms), %.3f ms, %.0f/%.0f/%.0f uV", source.spikes[best].kind.name(),
+                     source.spikes[best].start, (source.spikes[best].start - time_s) * 1.0e3, source.spikes[best].width * 1.0e3,
+                     source.spikes[best].amplitude[0] * 144.0e3, source.spikes[best].amplitude[1] * 144.0e3,
+                     source.spikes[best].amplitude[2] * 144.0e3);
+    foreach (mark_log[m])
+      if (mark_time(mark_log[m]) >= source.spikes[best].start - 0.5e-3 && mark_time(mark_log[m]) <= source.spikes[best].start + 0.6e-3)
+        return $sformatf("%s, mark tick %0d phase %0d leads %b, window energy %0d..%0d timing %0d..%0d", text, mark_log[m].tick,
+                         mark_log[m].phase, mark_log[m].leads, blank_log[m].energy.first, blank_log[m].energy.last,
+                         blank_log[m].timing.first, blank_log[m].timing.last);
+    return {text, ", no mark"};
+  endfunction
+
+  // Describe the nearest fiducial, with its flags
+  function automatic string fiducial_near(real tick_index);
+    int best = -1;
+    foreach (fiducial_log[i])
+      if (best < 0 || magnitude(real'(fiducial_log[i].tick) - tick_index) < magnitude(real'(fiducial_log[best].tick) - tick_index)) best = i;
+    if (best < 0) return "no fiducial";
+    return $sformatf("fiducial %0d (%.1f ticks) sb %b late %b pacer %b settling %b", fiducial_log[best].tick,
+                     real'(fiducial_log[best].tick) - tick_index, fiducial_log[best].search_back, fiducial_log[best].late,
+                     fiducial_log[best].pacer, fiducial_log[best].settling);
+  endfunction
+
+  // Print every missed beat and false detection with the nearest spike, beat and fiducial
+  function automatic void explain_errors(real until_s);
+    foreach (model.missed_times[i]) begin
+      real at = model.missed_times[i];
+      $display("miss: %s", beat_near(at, until_s));
+      $display("miss:   nearest %s", spike_near(at));
+      $display("miss:   nearest %s", fiducial_near(model.tick_of_time(at)));
+    end
+    foreach (model.false_ticks[i]) begin
+      real at = (real'(model.false_ticks[i]) - model.path_delay_ticks) / 1000.0 + model.tick_zero_s;
+      $display("false: %s at tick %0d (%.4f s)", fiducial_near(real'(model.false_ticks[i])), model.false_ticks[i], at);
+      $display("false:   nearest %s", beat_near(at, until_s));
+      $display("false:   nearest %s", spike_near(at));
+    end
+  endfunction
 
   initial begin
     string test_name;
@@ -674,8 +761,16 @@ module tb_signal_path;
       source.plan(seconds);
       for (int lead = 0; lead < 3; lead++)
         source.add_noise_burst(lead, seconds * (0.3 + 0.15 * lead), seconds * (0.3 + 0.15 * lead) + 0.8, 100.0);
-      source.set_lead_off(1, seconds * 0.8, 1.0, seconds * 0.8 + 0.3);
-      source.set_lead_off(2, seconds * 0.9, -1.0, seconds * 0.9 + 0.05);
+
+      // Rails at full scale, or below it and a step that stays clear of the rail level
+      if (record == 0) begin
+        source.set_lead_off(1, seconds * 0.8, 1.0, seconds * 0.8 + 0.3);
+        source.set_lead_off(2, seconds * 0.9, -1.0, seconds * 0.9 + 0.05);
+      end else begin
+        source.set_lead_off(0, seconds * 0.75, 0.4, seconds * 0.75 + 0.03);
+        source.set_lead_off(1, seconds * 0.8, 0.6, seconds * 0.8 + 0.3);
+        source.set_lead_off(2, seconds * 0.9, -0.95, seconds * 0.9 + 0.05);
+      end
     end
     $display("tb_signal_path: %s", source.describe());
     if (source.shapes.size() != 0) $display("tb_signal_path: %s", source.summary());
