@@ -214,10 +214,15 @@ the earliest phase, so the offset is 3 at every phase. The timing branch adds
 its 21-tap span (``TimingTaps - 1`` ticks) at the end. The window length must
 cover the rest of the pulse's response. A 2 ms pulse stays above the 1 %
 criterion in the decimator output up to :math:`\tau_0 + 17`, and the reset
-length of 24 ticks ends the energy window at :math:`\tau_0 + 26`, which
-leaves nine ticks for the conditioning filters to ring down. A longer window
-costs the paced QRS complex that follows the pulse. In the records its
-upstroke reaches the decimator output about 26 ticks after the mark's tick.
+length of 24 ticks ends the energy window at :math:`\tau_0 + 26`. The
+window therefore covers the pulse in the decimator output and the short
+response of the high-pass and low-pass, but not the ringing of the mains
+notch, which decays with a time constant of about 64 ms, nor a recharge tail.
+A longer window costs the paced QRS complex that follows the pulse. In the
+records its upstroke reaches the decimator output about 26 ticks after the
+mark's tick. Note that a pulse without a complex after it can therefore leave
+enough slope energy after the window for the QRS detector to report a beat
+(see Known issues, Missed targets and weaknesses).
 
 Arrival of a window
 -------------------
@@ -287,8 +292,15 @@ three to four samples. The shortest width of 2 therefore costs no pulse and
 rejects the one-sample noise pairs.
 
 With these values the unit gives no mark for QRS complexes (their steepest
-slope stays below 500 LSB per sample), for broadband noise bursts of up to
-100 µV RMS, or for a lead that steps to a rail and back.
+slope stays below 500 LSB per sample), for a lead that steps to a rail and
+back, or for muscle noise of up to 100 µV RMS band-limited to about 500 Hz,
+whose first difference stays below 100 LSB RMS. Noise with its power up to
+several kilohertz is different. At 100 µV RMS with independent values every
+0.125 ms (8 kHz), linearly interpolated, it adds about 515 LSB RMS to the first
+difference, and a rise and a fall one value apart can then pass the shortest
+width of 2. Such bursts gave one mark in 2.4 lead-seconds on one signal-path
+record and none in 2.4 lead-seconds on another or in the unit test
+(``pacer_muscle``).
 
 Verification
 ------------

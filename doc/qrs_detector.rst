@@ -191,8 +191,11 @@ A lead k is in use at tick n when ``usable_i[k] & lead_enable_i[k]`` is set
 at the strobe of tick n. Each lead counts its consecutive ticks in use in an
 8-bit counter that saturates at 255 and returns to zero on a tick out of use.
 The lead has joined at tick n when the counter, including tick n, is 255.
-The delay keeps the lead out of both signals while its filters recover from
-lead-off, which otherwise looks like a QRS complex. Let ``x_k[n]`` be the
+The delay keeps the lead out of both signals while its filters settle after
+a short lead-off, which otherwise looks like a QRS complex. It does not cover
+every recovery. After a lead rails at full scale, the 0.5 Hz high-pass output
+recovers for well over a second, and its slope at the join can still reach
+that of a QRS upstroke. Let ``x_k[n]`` be the
 24-bit signed conditioned sample ``tick_i.sample[k]`` and ``z_k[n]`` the
 24-bit signed timing sample of lead k. Every per-lead register below is zero
 after reset.
@@ -841,6 +844,12 @@ add pacing tests, because a window that starts too close to the pulse leaves
 the tick before it in the span within D ticks of the detection, and that tick
 then becomes the fiducial of the paced beat.
 
+A pulse is 5 mV on every lead for two ticks unless a test gives its height and
+width, and it can have an exponential recharge tail of the opposite sign that
+carries its charge back. The generator's notch has a quality factor of 30
+unless a test sets 10, the value of the conditioning engine, which rings three
+times larger and a third as long after a pulse.
+
 Each tick starts with the window that arrives before it, then the timing
 sample 3 cycles before the strobe. Ticks are 32 cycles apart unless a test
 says otherwise. In the latency tests the ticks around every expected R-sync
@@ -953,6 +962,18 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
    * - ``qrs_blank_on_r``
      - pulses 10 ms after four native R waves
      - those beats paced and without R-sync
+   * - ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``
+     - 5 mV or 40 mV, 2 ms pulses without capture 500 ms after 15 native R
+       waves, notch quality factor 10
+     - no false detection, no beat missed
+   * - ``qrs_pacer_tail_on_t``
+     - 40 mV, 1 ms pulses with a 4 ms recharge tail on the T waves of 15
+       beats, notch quality factor 10
+     - no false detection, no beat missed
+   * - ``qrs_energy_spread``
+     - every third complex broad ventricular at 0.35 of its usual size, RR
+       500 to 650 ms
+     - sensitivity and positive predictivity
    * - ``qrs_polarity_mode``
      - polarity forced on every lead
      - sensitivity, positive predictivity and the model
@@ -970,7 +991,7 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - ticks 32 to 72 cycles apart at random
      - same results as the model, outputs 28 cycles after each strobe
 
-Results of the last run, on 51 tests:
+Results of the last run, on 55 tests:
 
 .. list-table::
    :header-rows: 1
@@ -982,8 +1003,17 @@ Results of the last run, on 51 tests:
    * - paced records (``qrs_stats_paced``, ``qrs_pacer_spikes``, 221 beats)
      - 0 missed, 0 false, 0 late, 0 search-back, no beat paced, every beat
        pulsed
+   * - pulses without a complex after them (``qrs_pacer_diastole``,
+       ``qrs_pacer_tail_on_t``, ``qrs_pacer_large_diastole``)
+     - 15 false detections each, one per pulse. The 5 mV and tail records
+       keep every beat (positive predictivity 75.4%), and after the 40 mV
+       pulses in diastole 40 of 43 beats are missed.
+   * - weak broad ventricular complexes (``qrs_energy_spread``, 98 beats)
+     - 6 missed, 0 false, sensitivity 93.9%
+   * - all other tests
+     - 0 missed, 0 false
    * - all tests
-     - 0 missed, 0 false, every run equal to the model, 47 of 51 pass
+     - every run equal to the model, 47 of 55 pass
    * - R-sync latency, narrow complexes (``qrs_apex_narrow_low_noise``, D = 25)
      - 43.24 to 43.45 ms, spread 0.22 ms
    * - R-sync latency at the smallest D (``qrs_apex_min_delay``)
@@ -1001,4 +1031,9 @@ Results of the last run, on 51 tests:
 The four ``qrs_apex_mix_*`` tests fail on the spread alone, because the
 timing FIR pulls the apex of the biphasic complexes toward their S wave (see
 R-sync latency). Without the biphasic complexes the spread stays within
-about 1.2 ticks.
+about 1.2 ticks. The three pulse tests fail because the 24-tick energy window
+ends while the notch still rings, and while a recharge tail still swings, so
+the slope energy crosses the threshold after the window. A false detection on a
+40 mV pulse then lifts ``SPK`` above every later complex. ``qrs_energy_spread``
+fails because the threshold follows the narrow complexes, whose smoothed
+energy is many times that of the weak broad ones.

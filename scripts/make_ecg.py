@@ -171,7 +171,8 @@ def condition(record, spec, mains_at):
     edges = [0] + [tick for tick in range(1, record.shape[1]) if mains_at[tick] != mains_at[tick - 1]]
     edges.append(record.shape[1])
     for first, last in zip(edges[:-1], edges[1:]):
-        b_notch, a_notch = signal.iirnotch(60 if mains_at[first] else 50, 30, fs=RATE)
+        b_notch, a_notch = signal.iirnotch(60 if mains_at[first] else 50,
+                                           float(spec.get("notchq", "30")), fs=RATE)
         notched[:, first:last], state = signal.lfilter(b_notch, a_notch, out[:, first:last],
                                                        axis=1, zi=state)
     return signal.lfilter(b_lp, a_lp, notched, axis=1)
@@ -256,6 +257,8 @@ def main():
             continue
         scale = weak_scale if number in weak else 1.0
         scale *= float(spec.get("gain", "1"))
+        if kind == "V":
+            scale *= float(spec.get("vgain", "1"))
         scale *= rng.uniform(0.9, 1.1) if "rr" not in spec else 1.0
         chosen.render(clean, time, scale, rr, placed)
         kinds.append(kind)
@@ -293,12 +296,20 @@ def main():
     spike_ticks = []
     spike_offset = int(spec.get("spikeat", "-40"))
     for number in sorted(spiked):
-        spike = int(round(beats[number][0] * RATE)) + spike_offset
-        noisy[:, spike:spike + 2] += 5.0
-        spike_ticks.append(spike)
-    for position in number_list(spec.get("spiketick", "")):
-        noisy[:, position:position + 2] += 5.0
-        spike_ticks.append(position)
+        spike_ticks.append(int(round(beats[number][0] * RATE)) + spike_offset)
+    spike_ticks += number_list(spec.get("spiketick", ""))
+
+    # Add each pulse, with an exponential recharge tail of the opposite sign when a time constant is given
+    spike_level = float(spec.get("spikemv", "5"))
+    spike_width = int(spec.get("spikewidth", "2"))
+    tail_tau = float(spec.get("spiketail", "0")) / 1000
+    for position in spike_ticks:
+        noisy[:, position:position + spike_width] += spike_level
+        if tail_tau > 0:
+            after = np.arange(int(8 * tail_tau * RATE)) / RATE
+            tail = spike_level * spike_width / (RATE * tail_tau) * np.exp(-after / tail_tau)
+            stop = min(ticks, position + spike_width + len(tail))
+            noisy[:, position + spike_width:stop] -= tail[:stop - position - spike_width]
 
     # Electrode off: the front end rails, and the filters ring when it returns
     if "offraw" in spec:
