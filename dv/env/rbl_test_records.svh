@@ -26,6 +26,9 @@ class rbl_test_records extends rbl_test_base;
   real first_beat = 2.15;
   real warm_up[$];
 
+  // The detector learns over its first 2,560 ticks, so scripts that count every beat start after them
+  localparam real FirstDetected = 2.65;
+
   // Register fields
   int unsigned heart_rate_interval = 60;
   int unsigned run_length = 3;
@@ -52,6 +55,7 @@ class rbl_test_records extends rbl_test_base;
   bit [31:0] event_drops_read;
   bit [31:0] truncated_read;
   int unsigned soft_resets;
+  int unsigned snippet_holds;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory,
                rbl_scoreboard scoreboard, records_e kind, int unsigned bpm = 60);
@@ -125,17 +129,20 @@ class rbl_test_records extends rbl_test_base;
         seconds = apexes[3] + 0.9;
       end
       RecordsRuns: begin
+        first_beat = FirstDetected;
         add_pattern("NVVNVVVNVVVVNN", 0.25);
         seconds = apexes[$] + 0.4;
       end
       RecordsBigeminy: begin
+        first_beat = FirstDetected;
         add_pattern("NVNVNVNVNNN", 0.25);
         seconds = apexes[$] + 0.4;
       end
       RecordsRate: begin
         real rr = 60.0 / bpm;
-        int unsigned count = bpm <= 30 ? 2 : bpm <= 60 ? 3 : bpm <= 120 ? 5 : 8;
+        int unsigned count = bpm <= 60 ? 3 : bpm <= 120 ? 5 : 8;
         string pattern = "";
+        first_beat = FirstDetected;
         pause_ticks = 3000;
         heart_rate_interval = 1;
         repeat (count) pattern = {pattern, "N"};
@@ -144,17 +151,30 @@ class rbl_test_records extends rbl_test_base;
       end
       RecordsRandom: begin
         real at;
+        string script = "";
         pause_ticks = 600;
+        first_beat = FirstDetected;
         add_pattern("N", 0.4);
         at = apexes[$] + 0.4;
-        heart_rate_interval = 3;
+        heart_rate_interval = 2;
         snippet_policy = {16'd0, 8'd3, 3'd0, 5'b00100};
+
+        // Random classes and RR, with a pause and a ventricular run placed among them
         while (at < 6.2) begin
+          bit pause = apexes.size() == 4 || ecg.uniform() < 0.1;
+          bit run = apexes.size() >= 6 && apexes.size() <= 8;
           apexes.push_back(at);
-          kinds.push_back(
-              ecg.uniform() < 0.35 ? rbl_ecg_source::BeatVentricular : rbl_ecg_source::BeatNormal);
-          at += ecg.uniform() < 0.1 ? 0.9 : ecg.uniform(0.25, 0.55);
+          kinds.push_back(run || ecg.uniform() < 0.45 ? rbl_ecg_source::BeatVentricular :
+                                                        rbl_ecg_source::BeatNormal);
+          at += pause ? 0.9 : ecg.uniform(0.25, 0.45);
         end
+        foreach (kinds[i])
+        script = {
+          script,
+          kinds[i] == rbl_ecg_source::BeatVentricular ? "V" : "N",
+          i + 1 < apexes.size() && apexes[i+1] - apexes[i] > 0.8 ? "-" : ""
+        };
+        $display("test %s: scripted beats %s, a dash for a pause", name, script);
         seconds = 6.6;
         memory.set_stalls(20, 8);
       end
@@ -166,6 +186,7 @@ class rbl_test_records extends rbl_test_base;
         seconds = apexes[$] + 0.4;
       end
       RecordsSnippetOvertaken: begin
+        first_beat = FirstDetected;
         snippet_policy = {16'd0, 8'd1, 8'd0};
         pause_ticks = 3000;
         add_pattern("NNN", 0.3);
@@ -343,14 +364,20 @@ class rbl_test_records extends rbl_test_base;
     memory.w_stall = saved;
   endtask
 
-  // A soft reset in the middle of a snippet burst
-  task soft_reset_in_snippet();
-    longint stop = tb.cycle + 4000000;
+  // Wait until the memory owes W beats to a snippet burst
+  task wait_snippet_burst(longint limit_cycles = 4000000);
+    longint stop = tb.cycle + limit_cycles;
     while (tb.cycle < stop && !(memory.vif.req.w_valid && memory.aw_queue.size() > 0 &&
                                 scoreboard.rings[2].slot_of(
         memory.aw_queue[0].ax.addr
     ) >= 0))
       wait_cycles(4);
+    if (tb.cycle >= stop) scoreboard.fail("test", "no snippet burst to wait for");
+  endtask
+
+  // A soft reset in the middle of a snippet burst
+  task soft_reset_in_snippet();
+    wait_snippet_burst();
     lock();
     $display("test %s: soft reset with a snippet burst in flight at cycle %0d", name, tb.cycle);
     apb.soft_reset(1);
@@ -394,14 +421,20 @@ class rbl_test_records extends rbl_test_base;
         unlock();
       end
       RecordsSnippetStall: begin
-        wait_until(first_beat + 0.3);
-        repeat (6) begin
-          hold_w($urandom_range(800, 200));
-          wait_cycles($urandom_range(3000, 500));
+        wait_until(first_beat + 0.5);
+        repeat (3) begin
+          int unsigned cycles = $urandom_range(800, 200);
+          wait_snippet_burst();
+          $display("test %s: WREADY low for %0d cycles in a snippet burst at cycle %0d", name, cycles,
+                   tb.cycle);
+          hold_w(cycles);
+          snippet_holds++;
+          wait_cycles(200000);
         end
+        wait_until(first_beat + 1.25);
         reader_stopped[2] = 1;
         $display("test %s: software stops reading the snippet ring", name);
-        wait_until(first_beat + 1.9);
+        wait_until(first_beat + 2.2);
         reader_stopped[2] = 0;
         $display("test %s: software reads the snippet ring again", name);
       end
@@ -455,6 +488,12 @@ class rbl_test_records extends rbl_test_base;
     if (got >= low && got <= high) return 1;
     $display("test %s: %0d %s, expected %0d to %0d", name, got, what, low, high);
     return 0;
+  endfunction
+
+  function int unsigned ventricular_records();
+    int unsigned count = 0;
+    foreach (records.classes[i]) if (records.classes[i].class_id == 2 && !records.classes[i].no_model) count++;
+    return count;
   endfunction
 
   // Scripted kinds against the classes the model gave
@@ -534,6 +573,14 @@ class rbl_test_records extends rbl_test_base;
         ok &= expect_count("beat records", scoreboard.beats, 1, 5);
       end
       RecordsRuns: begin
+        int unsigned wanted[3] = '{2, run_length, run_length + 1};
+        $display("test %s: runs ended with lengths %p", name, records.rhythm.runs_ended);
+
+        // A couplet, a run of the register length and one beat longer, each ended by a normal beat
+        foreach (wanted[i]) begin
+          int found[$] = records.rhythm.runs_ended.find_index(x) with (x == wanted[i]);
+          ok &= expect_count($sformatf("runs of %0d beats", wanted[i]), found.size(), 1, 1);
+        end
         ok &= expect_count("ventricular run events", published(EventVentricularRun), 4, 4);
         ok &= expect_count(
             "ventricular run events expected", records.rhythm.due_events[EventVentricularRun], 4, 4
@@ -550,6 +597,8 @@ class rbl_test_records extends rbl_test_base;
         ok &= expect_count(
             "heart-rate events", published(EventHeartRate), apexes.size() - 1, apexes.size()
         );
+        ok &= expect_count("heart-rate events against beat records", published(EventHeartRate),
+                           scoreboard.beats, scoreboard.beats);
         ok &= expect_count(
             "HEART_RATE in 1/16 bpm",
             heart_rate_read[15:0],
@@ -560,8 +609,15 @@ class rbl_test_records extends rbl_test_base;
       RecordsRandom: begin
         ok &= expect_count("snippets published", records.published[2], 6, 1000);
         ok &= expect_count("events published", records.published[1], 5, 1000);
+        ok &= expect_count("pause events", published(EventPause), 1, 1000);
+        ok &= expect_count("ventricular beat records", ventricular_records(), 3, 1000);
+        begin
+          int long_runs[$] = records.rhythm.runs_ended.find_index(x) with (x >= run_length);
+          ok &= expect_count("ended runs of RUN_LENGTH or more", long_runs.size(), 1, 1000);
+        end
       end
       RecordsSnippetStall: begin
+        ok &= expect_count("WREADY holds in a snippet burst", snippet_holds, 3, 3);
         ok &= expect_count("snippets published", records.published[2], 5, 1000);
         ok &= expect_count("snippet drops", drops_read[2], 1, 1000);
       end

@@ -35,6 +35,7 @@ class rbl_rhythm_model;
   int unsigned beats;
   int unsigned due_events[NumEventKinds+1];
   int unsigned drops;
+  int unsigned runs_ended[$];
 
   function new();
     reset();
@@ -155,6 +156,7 @@ class rbl_rhythm_model;
         run_due   = 1;
         run_value = {1'b1, 15'd0, run[15:0]};
       end
+      if (run != 0) runs_ended.push_back(run);
       run = 0;
       run_reported = 0;
     end

@@ -53,9 +53,11 @@ class rbl_snippet_model;
 
   // Pick a beat by class, by count or by a one-shot request
   virtual function bit wanted(beat_t beat);
-    bit take;
-    take = class_mask[beat.class_id] || (every != 0 && count + 1 >= every) || request;
-    count = (every == 0 || take) ? 0 : count + 1;
+    bit nth = every != 0 && count + 1 >= every;
+    bit take = class_mask[beat.class_id] || nth || request;
+
+    // The counter follows the Nth rule alone, whatever the class mask and the request decide
+    count = (every == 0 || nth) ? 0 : count + 1;
     request = 0;
     return take;
   endfunction

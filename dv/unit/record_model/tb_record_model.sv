@@ -391,7 +391,7 @@ module tb_record_model;
         beat   = make_beat(2000 + i, i == 4 ? 1 : 0);
         picked = {picked, model.wanted(beat) ? "1" : "0"};
       end
-      check(picked == "001010010", $sformatf(
+      check(picked == "001011011", $sformatf(
             "every 3 with class 1 at beat 4 and a request at beat 7: %s", picked));
       model.set_policy(0);
       model.set_request();
