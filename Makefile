@@ -6,6 +6,9 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 VERILATOR ?= verilator
+
+# Verilator -O3, --x-assign fast and C++ -O3 each gained 2 % or less on the top-level bench, and
+# --threads 2 ran it three times slower, so the flags below stay
 VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(JOBS) -CFLAGS -fno-var-tracking
 
