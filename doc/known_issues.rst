@@ -27,8 +27,6 @@ Missed targets and weaknesses
      - ``top_pacer_record`` misses one of four beats and adds one false detection (sensitivity and positive predictivity 75 %). Every mark, window and fiducial equals the model, so the design follows the pacer and detector pages. The false detection at tick 5437 follows a 34 mV pulse on a T wave, as in ``signal_path_paced_a``. The missed beat at 3.385 s is the first paced beat after learning, and its pulse's window ends 42 ticks before it. The threshold learned from the record's narrow biphasic complexes stays above it, as in ``signal_path_paced_b``.
    * - Detection after lead-off in the middle of a window
      - ``top_lead_off_window`` shows the lead-off in the beat record's quality mask and the verdict comes, but the detector adds one false detection after the lead returns (positive predictivity 66.7 % on its three detections). The lead rails at full scale for 60 ms and joins the detector 255 ticks after it is back in use. At that tick the 0.5 Hz high-pass output is still recovering from the rail with a slope like a QRS upstroke, and the false fiducial falls on the join. The RTL follows the QRS detector page here. A join rule that also waits for the lead's slope to settle is the likely fix. The unit records do not show it, because their full scale is 8 mV against about 144 mV in the block, so a railed lead there is only a few times a QRS complex.
-   * - Random event and snippet traffic at the top level
-     - ``top_records_random`` matches every event and snippet word with the models (7 events, 5 snippets, one pause, 0 mismatches), but its script is too thin for its own coverage checks. The 0.9 s pause and the random RR leave 10 beats, so only 5 snippets are taken against at least 6, and the placed ventricular run comes last, so no normal beat ends it before the record stops. A denser script with the run placed before the pause is the fix.
    * - R-sync polarity learned from the timing branch
      - The timing FIR attenuates a narrow R wave more than a wide S wave, so a lead whose R is only slightly taller than a wider S can learn the S. ``RSYNC_POLARITY`` forces the polarity of such a lead.
    * - QRS detection in heavy muscle noise

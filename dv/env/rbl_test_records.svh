@@ -159,14 +159,15 @@ class rbl_test_records extends rbl_test_base;
         heart_rate_interval = 2;
         snippet_policy = {16'd0, 8'd3, 3'd0, 5'b00100};
 
-        // Random classes and RR, with a pause and a ventricular run placed among them
+        // Random classes and RR, with a pause, then a ventricular run that a normal beat ends
         while (at < 6.2) begin
-          bit pause = apexes.size() == 4 || ecg.uniform() < 0.1;
-          bit run = apexes.size() >= 6 && apexes.size() <= 8;
+          bit pause = apexes.size() == 4 || (apexes.size() > 8 && ecg.uniform() < 0.1);
+          bit run = apexes.size() >= 5 && apexes.size() <= 7;
+          bit run_end = apexes.size() == 8;
           apexes.push_back(at);
-          kinds.push_back(run || ecg.uniform() < 0.45 ? rbl_ecg_source::BeatVentricular :
-                                                        rbl_ecg_source::BeatNormal);
-          at += pause ? 0.9 : ecg.uniform(0.25, 0.45);
+          kinds.push_back(run || (!run_end && ecg.uniform() < 0.45) ?
+                              rbl_ecg_source::BeatVentricular : rbl_ecg_source::BeatNormal);
+          at += pause ? 0.9 : ecg.uniform(0.25, 0.35);
         end
         foreach (kinds[i])
         script = {
