@@ -60,6 +60,20 @@ class rbl_apb_driver;
     register_offset["RING_FAILED"] = 'h118;
     register_offset["RING_ERROR"] = 'h11C;
     register_offset["WRITE_BURSTS"] = 'h160;
+    register_offset["PACER_CTRL"] = 'h180;
+    register_offset["PACER_SLOPE"] = 'h184;
+    register_offset["PACER_WIDTH"] = 'h188;
+    register_offset["PACER_BLANK"] = 'h18C;
+    register_offset["PACER_COUNT"] = 'h190;
+    register_offset["EVENT_ENABLE"] = 'h1A0;
+    register_offset["HEART_RATE_INTERVAL"] = 'h1A4;
+    register_offset["RUN_LENGTH"] = 'h1A8;
+    register_offset["BIGEMINY_LENGTH"] = 'h1AC;
+    register_offset["HEART_RATE"] = 'h1B0;
+    register_offset["EVENT_DROPS"] = 'h1B4;
+    register_offset["SNIPPET_POLICY"] = 'h1C0;
+    register_offset["SNIPPET_REQUEST"] = 'h1C4;
+    register_offset["SNIPPET_TRUNCATED"] = 'h1C8;
   endfunction
 
   // Resolve a register name, with the ring number for ring registers

@@ -75,23 +75,7 @@ class rbl_test_base;
 
   // Registers with their model mirrors
   task write_register(string field, bit [31:0] value, int unsigned ring = 0);
-    logic [11:0] pacer_address;
-
-    // Write the pacer fields by address, because the APB driver does not name them
-    case (field)
-      "PACER_CTRL": pacer_address = 12'h180;
-      "PACER_SLOPE": pacer_address = 12'h184;
-      "PACER_WIDTH": pacer_address = 12'h188;
-      "PACER_BLANK": pacer_address = 12'h18C;
-      default: pacer_address = '0;
-    endcase
-    if (pacer_address != '0) begin
-      bit error;
-      apb.write(pacer_address, value, error);
-      if (error) scoreboard.fail("apb", $sformatf("write of 0x%08x to %s refused", value, field));
-    end else begin
-      apb.set_register(field, value, ring);
-    end
+    apb.set_register(field, value, ring);
 
     case (field)
       "PAUSE": begin

@@ -97,7 +97,7 @@ class rbl_test_pacer extends rbl_test_base;
   task check_count();
     logic [31:0] count;
     bit error;
-    apb.read(12'h190, count, error);
+    apb.read_register("PACER_COUNT", count, error);
     $display("test %s: PACER_COUNT %0d, %0d marks seen", name, count, scoreboard.pacer_checker.marks);
     if (error || count != scoreboard.pacer_checker.marks)
       scoreboard.fail("pacer count", $sformatf("PACER_COUNT read %0d%s, %0d marks seen", count, error ? " with pslverr" : "",
@@ -216,7 +216,7 @@ class rbl_test_pacer extends rbl_test_base;
       $display("test %s:   nearest %s", name, spike_near(signal.missed_times[i]));
     end
     foreach (signal.false_ticks[i]) begin
-      real at = (real'(signal.false_ticks[i]) - signal.path_delay_ticks) / 1000.0 + signal.tick_zero_s;
+      real at = signal.time_of_tick(real'(signal.false_ticks[i]));
       $display("test %s: false detection at tick %0d (%.4f s), nearest %s", name, signal.false_ticks[i], at, beat_near(at));
       $display("test %s:   nearest %s", name, spike_near(at));
     end

@@ -217,19 +217,10 @@ class rbl_test_records extends rbl_test_base;
     end
   endfunction
 
-  // Fields that the APB driver does not name, with their model mirrors
+  // Rhythm and snippet fields with their model mirrors
   task write_field(string field, bit [31:0] value);
     bit error;
-    logic [11:0] address;
-    case (field)
-      "EVENT_ENABLE": address = 12'h1A0;
-      "HEART_RATE_INTERVAL": address = 12'h1A4;
-      "RUN_LENGTH": address = 12'h1A8;
-      "BIGEMINY_LENGTH": address = 12'h1AC;
-      "SNIPPET_POLICY": address = 12'h1C0;
-      default: address = 12'h1C4;
-    endcase
-    apb.write(address, value, error);
+    apb.write_register(field, value, error);
     if (error) scoreboard.fail("apb", $sformatf("write of 0x%08x to %s refused", value, field));
     case (field)
       "EVENT_ENABLE": records.rhythm.set_event_enable(value);
@@ -237,15 +228,16 @@ class rbl_test_records extends rbl_test_base;
       "RUN_LENGTH": records.rhythm.set_run_length(value);
       "BIGEMINY_LENGTH": records.rhythm.set_bigeminy_length(value);
       "SNIPPET_POLICY": records.snippet.set_policy(value);
-      default: if (value[0]) records.snippet.set_request();
+      "SNIPPET_REQUEST": if (value[0]) records.snippet.set_request();
+      default: ;
     endcase
   endtask
 
-  task read_field(logic [11:0] address, output bit [31:0] value);
+  task read_field(string field, output bit [31:0] value);
     bit error;
     logic [31:0] data;
-    apb.read(address, data, error);
-    if (error) scoreboard.fail("apb", $sformatf("read of 0x%03x refused", address));
+    apb.read_register(field, data, error);
+    if (error) scoreboard.fail("apb", $sformatf("read of %s refused", field));
     value = data;
   endtask
 
@@ -474,9 +466,9 @@ class rbl_test_records extends rbl_test_base;
       apb.get_register("RING_DROPS", drops_read[r], r);
       apb.get_register("RING_FAILED", failed_read[r], r);
     end
-    read_field(12'h1B0, heart_rate_read);
-    read_field(12'h1B4, event_drops_read);
-    read_field(12'h1C8, truncated_read);
+    read_field("HEART_RATE", heart_rate_read);
+    read_field("EVENT_DROPS", event_drops_read);
+    read_field("SNIPPET_TRUNCATED", truncated_read);
     unlock();
   endtask
 
