@@ -313,6 +313,10 @@ class rbl_signal_model;
     return (time_s - tick_zero_s) * 1000.0 + path_delay_ticks;
   endfunction
 
+  function real time_of_tick(real tick_index);
+    return (tick_index - path_delay_ticks) / 1000.0 + tick_zero_s;
+  endfunction
+
   // Match true R apex times to fiducial ticks and score the detector
   function void match_beats(input real truth_times[$], input tick_t fiducial_ticks[$],
                             input real tolerance_s, output real sensitivity,
@@ -362,7 +366,7 @@ class rbl_signal_model;
         false_positive++;
         false_ticks.push_back(fiducial_ticks[j]);
         $display("match: false detection at tick %0d (%.3f s)", fiducial_ticks[j],
-                 (real'(fiducial_ticks[j]) - path_delay_ticks) / 1000.0 + tick_zero_s);
+                 time_of_tick(real'(fiducial_ticks[j])));
       end
 
     total_detected += true_positive;

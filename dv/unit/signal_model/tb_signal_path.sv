@@ -671,7 +671,7 @@ module tb_signal_path;
       $display("miss:   nearest %s", fiducial_near(model.tick_of_time(at)));
     end
     foreach (model.false_ticks[i]) begin
-      real at = (real'(model.false_ticks[i]) - model.path_delay_ticks) / 1000.0 + model.tick_zero_s;
+      real at = model.time_of_tick(real'(model.false_ticks[i]));
       $display("false: %s at tick %0d (%.4f s)", fiducial_near(real'(model.false_ticks[i])), model.false_ticks[i], at);
       $display("false:   nearest %s", beat_near(at, until_s));
       $display("false:   nearest %s", spike_near(at));
