@@ -37,8 +37,6 @@ Missed targets and weaknesses
      - The pacer detector promises pulses of 1.5 mV on one lead. A pulse of 2 mV that projects to 1 mV on every lead was found 59 times in 60.
    * - Pacer mark in a muscle noise burst
      - ``signal_path_pacer_false_b`` gives one false mark in a 100 µV RMS burst on lead 0, and none at its lead-off steps (0.4, 0.6 and -0.95 of full scale) or near its narrow complexes at the 150 Hz low-pass. ``signal_path_pacer_false`` has the same bursts with another seed and gives no mark. The burst noise has its power up to 4 kHz, where it gives first differences of about 515 LSB RMS at the CIC output, and a rise and a fall one noise knot apart pass the shortest width of 2. The pacer page now limits its promise to muscle noise band-limited to about 500 Hz and gives the rate seen with noise up to 4 kHz. Rejecting such noise as well needs a higher slope threshold or a shortest width of 3, and either costs the 0.1 ms or the 1.5 mV pulses.
-   * - Reset check at the first clock edge from random initial state
-     - ``a_quiet_in_reset`` in ``rbl_top`` samples the outputs at every rising edge while ``rst_ni`` is low. With ``+verilator+rand+reset+2`` the reset synchronizer can start with its output already low, so the internal reset has no falling edge and the flops behind it reset at the first rising edge instead of at once. The assertion then sees their random values at that edge. The silicon is not affected, because its asynchronous reset acts on the level. ``tb_top`` on its fixed seed does not hit it, but another seed or a second ``rbl_top`` instance in one bench did. Checking from the second edge of reset, or a testbench that starts with the clock running, would remove it.
    * - Pause event value
      - A pause event carries the pause length register, which is a lower bound of the pause. The real gap is the next beat record's pre-RR.
    * - One snippet at a time

@@ -38,6 +38,15 @@ module tb_top;
     tb.memory_rst_n = 0;
   end
 
+  // Hold the design's assertions off for the first two clock edges of reset. A reset synchronizer
+  // that powers up low gives the flops behind it no falling reset edge in simulation, so they take
+  // their reset values only at the first clock edge, while silicon resets them on the level.
+  initial begin
+    $assertoff(0, dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, dut);
+  end
+
   rbl_top #(
     .Cfg(DefaultCfg)
   ) dut (
