@@ -7,10 +7,11 @@ plan against the requirements added five cases (rows 15 to 19). The R-sync
 timing was then revised, because the first build missed the jitter target,
 and the revision and the units still to be built were reviewed the same way
 (rows 20 to 26). The detector's timing specification was reviewed on its own
-before its RTL was written (rows 27 to 33). Every case
-below held for the plan, and each row gives its fix or the reason for none. The last column names the test
-or run that covers the case, as registered in ``dv/lists``. A row whose test
-does not exist yet says so, and the known-issues page lists it.
+before its RTL was written (rows 27 to 33). The pacer detector's noise
+threshold was reviewed the same way before its RTL (rows 34 and 35). Every case below held for the plan, and each
+row gives its fix or the reason for none. The last column names the test or
+run that covers the case, as registered in ``dv/lists``. A row whose test does
+not exist yet says so, and the known-issues page lists it.
 
 .. list-table::
    :header-rows: 1
@@ -186,3 +187,13 @@ does not exist yet says so, and the known-issues page lists it.
      - low
      - Only a beat whose fit points straddle the change is settling.
      - ``qrs_mains_change``
+   * - 34
+     - Broadband muscle noise of 100 µV RMS with independent values every 0.125 ms gives steep differences of both signs, and a rise and a fall a few samples apart pass the 2,200 LSB threshold and the shortest width of 2. A higher fixed threshold or a shortest width of 3 costs the 1.5 mV or the 0.1 ms pulses.
+     - high
+     - Each lead's threshold rises to seven times the larger of its mean first difference over about 32 and about 128 samples. Samples past the threshold stay out of both means, and the means are also updated while a lead is armed and during the hold-off, so a loud burst cannot freeze them. An abrupt burst of 200 µV RMS or more can still give a mark in its first 25 samples, which the pacer page lists.
+     - ``signal_path_pacer_false_b``, ``pacer_muscle``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_noise_pulses``, ``pacer_loud_bursts``
+   * - 35
+     - The leading edge of a 0.1 ms pulse of about 1.5 mV can pass the threshold in one sample only, and the first sample of its trailing edge then passes it at an age of 1, below the shortest width. Disarming the lead there loses the pulse.
+     - high
+     - An opposite slope before the shortest width is passed over, and the next sample of the trailing edge gives the hit.
+     - ``pacer_small_pulses``, ``pacer_narrow_pulses``

@@ -105,11 +105,18 @@ Slope, rail and guard
 ---------------------
 
 For every accepted sample and lead the unit forms the first difference
-:math:`d_l[n] = c_l[n] - c_l[n-1]`, with :math:`c_l[-1] = 0`. With :math:`T`
-the slope threshold,
+:math:`d_l[n] = c_l[n] - c_l[n-1]`, with :math:`c_l[-1] = 0`, and compares it
+with the lead's threshold
 
-- the sample rises when :math:`d_l[n] > T`
-- the sample falls when :math:`d_l[n] < -T`
+.. math::
+
+   T_l[n] = \max(T, N_l[n])
+
+where :math:`T` is the slope threshold (``PACER_SLOPE``) and :math:`N_l[n]` is
+the lead's noise threshold (see Noise level).
+
+- the sample rises when :math:`d_l[n] > T_l[n]`
+- the sample falls when :math:`d_l[n] < -T_l[n]`
 - the sample is railed when :math:`|c_l[n]| \ge 2^{19}`, half the CIC full scale
 
 A guard counter :math:`g_l` keeps a lead out of use near a rail and at the
@@ -124,6 +131,54 @@ Lead :math:`l` is in use at sample :math:`n` when ``enable_i``,
 ``lead_enable_i[l]`` and ``usable_i[l]`` are high, :math:`g_l` read zero and
 the sample is not railed.
 
+Noise level
+-----------
+
+Muscle noise with its power up to several kilohertz gives steep differences
+of both signs, and a rise and a fall a few samples apart look like a narrow
+pulse. Each lead therefore keeps two leaky sums of :math:`|d_l|`, a short sum
+:math:`a_l` over about 32 samples and a long sum :math:`b_l` over about 128
+samples. Its noise threshold is seven times the larger of the two means:
+
+.. math::
+
+   N_l[n] = \max\left(\left\lfloor \frac{7 \, a_l[n]}{32} \right\rfloor,
+   \left\lfloor \frac{7 \, b_l[n]}{128} \right\rfloor\right)
+
+Here :math:`a_l[n]` and :math:`b_l[n]` are the sums before sample :math:`n`.
+They are unsigned values of 25 and 27 bits, zero after a reset, a soft reset
+and at the start of every run. Sample :math:`n` updates them to
+
+.. math::
+
+   a_l \leftarrow a_l + |d_l[n]| - \left\lfloor \frac{a_l}{32} \right\rfloor,
+   \qquad
+   b_l \leftarrow b_l + |d_l[n]| - \left\lfloor \frac{b_l}{128} \right\rfloor
+
+when lead :math:`l` is in use at sample :math:`n` and the sample neither
+rises nor falls. Otherwise both sums keep their values. The rise and fall
+tests that decide the update use :math:`T_l[n]`, which comes from the sums
+before the sample. A sum cannot exceed its length (32 or 128) times the
+largest difference that enters it, and a lead in use has
+:math:`|d_l| < 2^{20}`, so 25 and 27 bits hold them.
+
+A sample that passes the threshold never enters the sums. These include the
+steepest samples of every pulse edge. The rest of an edge adds less than
+:math:`T_l` per sample, which lifts :math:`N_l` by less than 7/32 of
+:math:`T_l` per sample. In quiet conditions this keeps the threshold below a
+pulse's own second edge. Inside a burst, where :math:`N_l` is already close to
+the edges of a small pulse, it can cost the pulse. The sums are also updated while a lead is armed and during the
+hold-off. A loud burst keeps its leads armed or held most of the time, and a
+sum that paused then would not catch up with the burst.
+
+The short sum follows the onset of a burst within a few milliseconds. The long
+sum holds the level through the quieter stretches inside a burst, where the
+short mean can drop to two thirds of the burst's mean or less while a single
+pair of noise values can still reach five times the burst's RMS difference.
+The long sum forgets with a time constant of 128 samples (8 ms), so the
+threshold returns to :math:`T` about 10 ms after a burst of 100 µV RMS ends
+and about 30 ms after one of 500 µV RMS.
+
 Width test
 ----------
 
@@ -136,15 +191,21 @@ updates each lead from the state it had before the sample:
 1. A lead not in use is disarmed.
 2. An armed lead computes :math:`k = \text{age} + 1`. A sample whose slope is
    opposite to the polarity (falling after a rise, rising after a fall) is a
-   hit when :math:`W_{min} \le k \le W_{max}`. A hit disarms the lead. An
-   opposite slope with :math:`k` outside the limits, or any sample with
-   :math:`k > W_{max}`, disarms the lead without a hit. Otherwise the age
-   becomes :math:`k`.
+   hit when :math:`W_{min} \le k \le W_{max}`. A hit disarms the lead. Any
+   sample with :math:`k > W_{max}` disarms the lead without a hit. Otherwise
+   the age becomes :math:`k`, also after an opposite slope with
+   :math:`k < W_{min}`.
 3. An unarmed lead whose sample rises or falls, while :math:`h` is zero, is
    armed with that polarity, age 0 and the sample's time stamp as its onset.
 
 A lead disarmed in a sample is not armed again in the same sample. When
 :math:`W_{min} > W_{max}` no pulse is ever found.
+
+An early opposite slope is passed over and does not disarm the lead. The
+leading edge of a 0.1 ms pulse of about 1.5 mV can pass the threshold in one
+sample only, and the first sample of its trailing edge can then pass it at
+:math:`k = 1`. The next sample of the trailing edge gives the hit at
+:math:`k = 2`.
 
 Marks
 -----
@@ -287,20 +348,57 @@ peak is usually followed by one of the opposite sign in the next sample. The
 threshold of 2,200 LSB detects every pulse of 0.1 to 2 ms with at least
 1.5 mV on one lead in use, in either polarity, with or without a recharge
 tail. A pulse of 2 ms gives a hit at an age of 31 to 33 samples and a pulse of
-0.1 ms at an age of 2 or 3, never 1, because the CIC spreads each edge over
-three to four samples. The shortest width of 2 therefore costs no pulse and
-rejects the one-sample noise pairs.
+0.1 ms at an age of 2 or 3, because the CIC spreads each edge over three to
+four samples. The shortest width of 2 therefore costs no pulse and rejects the
+one-sample noise pairs.
 
-With these values the unit gives no mark for QRS complexes (their steepest
-slope stays below 500 LSB per sample), for a lead that steps to a rail and
-back, or for muscle noise of up to 100 µV RMS band-limited to about 500 Hz,
-whose first difference stays below 100 LSB RMS. Noise with its power up to
-several kilohertz is different. At 100 µV RMS with independent values every
-0.125 ms (8 kHz), linearly interpolated, it adds about 515 LSB RMS to the first
-difference, and a rise and a fall one value apart can then pass the shortest
-width of 2. Such bursts gave one mark in 2.4 lead-seconds on one signal-path
-record and none in 2.4 lead-seconds on another or in the unit test
-(``pacer_muscle``).
+The noise threshold :math:`N_l` follows the background. The modulator noise
+alone keeps it at about 2,000 to 2,500 LSB, close to :math:`T`, and a quiet
+pulse of 1.5 mV still passes it because its smaller edge gives at least about
+3,800 LSB. Muscle noise of 100 µV RMS with its power up to several kilohertz
+raises :math:`N_l` to about 2,800 to 3,300 LSB, and noise of 200 µV RMS to
+about 5,000 LSB. A pulse inside a burst is found when both of
+its edges pass :math:`N_l`. The following table gives the marks for bursts
+of independent values every 0.125 ms or 0.0625 ms, linearly interpolated,
+that start and stop abruptly. A burst onset is counted once per lead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - False marks inside bursts
+     - False marks at onsets
+     - Pulses inside the burst
+   * - 100 µV RMS
+     - none in about 500 lead-seconds
+     - none in about 300 onsets
+     - one of about 130 pulses of 1.5 mV on one lead is missed, a pulse of
+       0.1 ms whose first edge sample stayed under the threshold and lifted it
+   * - 200 µV RMS
+     - none in about 400 lead-seconds
+     - about one in 80 onsets
+     - with 0.0625 ms knots 17 of 60 pulses of 1.5 mV and 2 of 60 of 2 mV are
+       missed, with 0.125 ms knots none of 60 of 2 mV
+   * - 500 µV RMS
+     - not measured
+     - about one in two onsets
+     - not measured
+   * - 1 mV RMS
+     - not measured
+     - about one per onset
+     - not measured
+
+Every false mark in these bursts came within 25 samples of the burst onset,
+before the short sum had built up. A burst of 500 µV RMS or more that starts
+on all three leads at once gives one mark at its onset in nearly every case.
+A pulse of 1.5 mV 20 ms after the end of a burst of up to 500 µV RMS is found,
+and after a burst of 1 mV RMS about one in 25 such pulses is missed.
+
+The unit gives no mark for QRS complexes, whose steepest slope stays below
+500 LSB per sample, or for a lead that steps to a rail and back. A steep
+complex raises :math:`N_l` during its upstroke, up to about 5,600 LSB for the
+complexes of 2 to 5 mV with a sigma of 3 to 6 ms in ``pacer_qrs``, so a pulse
+of 1.5 mV that falls on such an upstroke can be missed.
 
 Verification
 ------------
@@ -313,7 +411,10 @@ accepted sample with the inputs the unit sampled, every mark and window, and
 the pulses it injected. The post-check ``dv/unit/pacer_detector/check_pacer.py``
 recomputes every mark, window and count from the log with the rules on this
 page and checks that every injected pulse gets exactly one mark and that
-nothing else does. The CIC strobes come every 16 cycles in the testbench,
+nothing else does. Pulses that the page does not promise, such as small
+pulses inside loud bursts, are logged as unscored. Missed pulses inside
+bursts and false marks within 25 samples of a burst onset are accepted up to
+the rates of the noise table in Registers, rounded up. The CIC strobes come every 16 cycles in the testbench,
 which the unit accepts because it handles a sample in one cycle.
 
 .. list-table::
@@ -346,6 +447,30 @@ which the unit accepts because it handles a sample in one cycle.
    * - ``pacer_controls``
      - enable off, lead masks, usable flags, width limits at 0, 8, 10 and 200, window lengths 0 and 255, the largest threshold, a stop and a clear in the middle of a pulse, enable toggled in a gather
      - pass, marks only where the settings allow
+   * - ``pacer_wideband_8k``
+     - 12 bursts of 1.5 s on every lead with independent values every 0.125 ms, 100 µV RMS on every second burst and 50 to 100 µV on the others, sharp complexes beneath (54 lead-seconds)
+     - pass, no mark
+   * - ``pacer_wideband_16k``
+     - as above with independent values every 0.0625 ms
+     - pass, no mark
+   * - ``pacer_burst_pulses``
+     - 24 pulses of 1.5 mV on one lead only, 0.1 and 2 ms, both polarities, 2 to 10 ms before, inside or 2 to 10 ms after a 100 µV burst on that lead, at either value spacing
+     - pass, 23 marks. The 0.1 ms pulse inside a burst with values every 0.125 ms is missed, within the miss rate of the 100 µV row above, and every pulse before or after a burst is found
+   * - ``pacer_noise_pulses``
+     - 24 bursts of 0.2 to 0.5 s on every lead at 100 and 200 µV RMS and either value spacing, each with a pulse of 1.5 to 5 mV inside (2 to 5 mV at 200 µV), an unscored 1.5 mV pulse inside every 200 µV burst, and a 1.5 mV pulse 20 ms after every burst
+     - pass, every scored pulse found, one false mark at the onset of a 200 µV burst, within the onset rate above
+   * - ``pacer_narrow_pulses``
+     - 48 pulses of 0.1 ms at exactly 1.5 mV on one lead, the other leads flat, both polarities, a quarter with a recharge tail
+     - pass, 48 marks, none missed or false
+   * - ``pacer_loud_bursts``
+     - 16 bursts of 0.3 s that start abruptly on every lead at 0.5 and 1 mV RMS and either value spacing, each followed 20 ms later by a 1.5 mV pulse
+     - pass, every pulse found, one false mark at the onset of every burst (16 at 48 lead onsets), within the onset rates above
+   * - ``pacer_large_pulses``
+     - 24 pulses of 40 to 140 mV, half on one lead only and half with copies of 0.2 to 0.5 of the amplitude on the other leads
+     - fail, 16 marks. The 8 pulses on one lead only from 74.8 mV up rail their lead and are missed (see Known issues)
+   * - ``pacer_random``
+     - 60 beats with RR intervals of 0.45 to 0.9 s, sharp (sigma 4 to 6 ms, 1 to 5 mV) or wide complexes, 25 paced with pulses of 0.1 to 2 ms and 1.5 to 10 mV, 29 bursts of 50 to 100 µV at either value spacing, 18 lead-off steps to ±1.0, 0.95, 0.6 and ±0.4 of full scale
+     - pass, 25 marks, none missed or false
 
 Every test is bit-exact against the model. The tests run with a random
 initial state and assertions on. The unit has not yet run at the top level.

@@ -33,6 +33,13 @@ module rbl_pacer_detector
   localparam int unsigned AgeWidth = $clog2(PacerWidthMaxLimit + 2);
   localparam int unsigned GatherWidth = $clog2(PacerGatherSamples);
   localparam int unsigned WidthFieldWidth = 8;
+  localparam int unsigned MagnitudeWidth = CicWidth - 2;
+  localparam int unsigned ShortWidth = MagnitudeWidth + PacerNoiseShortShift;
+  localparam int unsigned LongWidth = MagnitudeWidth + PacerNoiseLongShift;
+  localparam int unsigned ProductWidth = LongWidth + $clog2(PacerNoiseMultiple + 1);
+  localparam int unsigned LimitWidth = MagnitudeWidth + $clog2(PacerNoiseMultiple + 1);
+  localparam int unsigned CompareWidth =
+      (LimitWidth > DifferenceWidth ? LimitWidth : DifferenceWidth) + 1;
 
   typedef logic signed [CicWidth-1:0] cic_value_t;
   typedef logic signed [DifferenceWidth-1:0] difference_t;
@@ -41,6 +48,12 @@ module rbl_pacer_detector
   typedef logic [AgeWidth-1:0] age_t;
   typedef logic [GatherWidth-1:0] gather_t;
   typedef logic [WidthFieldWidth-1:0] width_t;
+  typedef logic [MagnitudeWidth-1:0] magnitude_t;
+  typedef logic [ShortWidth-1:0] short_sum_t;
+  typedef logic [LongWidth-1:0] long_sum_t;
+  typedef logic [ProductWidth-1:0] product_t;
+  typedef logic [LimitWidth-1:0] limit_t;
+  typedef logic signed [CompareWidth-1:0] compare_t;
 
   // Time stamp of one 16 kHz sample, ordered as one number
   typedef struct packed {
@@ -67,9 +80,18 @@ module rbl_pacer_detector
   logic [NumLeads-1:0] rising_q;
   age_t [NumLeads-1:0] age_q;
   stamp_t [NumLeads-1:0] onset_q;
+  short_sum_t [NumLeads-1:0] short_sum_q;
+  long_sum_t [NumLeads-1:0] long_sum_q;
 
   // Per lead tests of the current sample
   difference_t [NumLeads-1:0] difference;
+  magnitude_t [NumLeads-1:0] magnitude;
+  limit_t [NumLeads-1:0] short_limit;
+  limit_t [NumLeads-1:0] long_limit;
+  limit_t [NumLeads-1:0] lead_threshold;
+  logic [NumLeads-1:0] noise_update;
+  short_sum_t [NumLeads-1:0] short_sum_next;
+  long_sum_t [NumLeads-1:0] long_sum_next;
   logic [NumLeads-1:0] rises;
   logic [NumLeads-1:0] falls;
   logic [NumLeads-1:0] railed;
@@ -93,7 +115,7 @@ module rbl_pacer_detector
   stamp_t hit_onset;
 
   // Effective register values
-  difference_t threshold;
+  limit_t threshold;
   width_t width_min;
   width_t width_max;
   tick_t blank_length;
@@ -119,7 +141,7 @@ module rbl_pacer_detector
   assign accept = cic_valid_i & running;
 
   // Clamp the register values
-  assign threshold = difference_t'(slope_threshold_i);
+  assign threshold = limit_t'(slope_threshold_i);
   assign width_min = (width_min_i == '0) ? width_t'(1) : width_min_i;
   assign width_max = (width_max_i > width_t'(PacerWidthMaxLimit)) ? width_t'(PacerWidthMaxLimit)
                                                                   : width_max_i;
@@ -142,22 +164,47 @@ module rbl_pacer_detector
   always_comb begin
     for (int lead = 0; lead < NumLeads; lead++) begin
       cic_value_t value;
+      product_t short_product;
+      product_t long_product;
+      compare_t extended;
       logic opposite;
+      logic early;
       value = cic_value_t'(cic_i.value[lead]);
       difference[lead] = difference_t'(value) - difference_t'(previous_q[lead]);
-      rises[lead] = difference[lead] > threshold;
-      falls[lead] = difference[lead] < -threshold;
+      magnitude[lead] = magnitude_t'(difference[lead] < 0 ? -difference[lead] : difference[lead]);
+
+      // Raise the threshold to a multiple of the mean noise difference over either span
+      short_product = product_t'(short_sum_q[lead]) * product_t'(PacerNoiseMultiple);
+      long_product = product_t'(long_sum_q[lead]) * product_t'(PacerNoiseMultiple);
+      short_limit[lead] = limit_t'(short_product >> PacerNoiseShortShift);
+      long_limit[lead] = limit_t'(long_product >> PacerNoiseLongShift);
+      lead_threshold[lead] = threshold;
+      if (short_limit[lead] > lead_threshold[lead]) lead_threshold[lead] = short_limit[lead];
+      if (long_limit[lead] > lead_threshold[lead]) lead_threshold[lead] = long_limit[lead];
+
+      extended = compare_t'(difference[lead]);
+      rises[lead] = extended > compare_t'(lead_threshold[lead]);
+      falls[lead] = extended < -compare_t'(lead_threshold[lead]);
       railed[lead] = (value >= RailHigh) || (value <= RailLow);
       in_use[lead] = enable_i && lead_enable_i[lead] && usable_i[lead] && guard_q[lead] == '0
                   && !railed[lead];
 
+      // Pass over an early opposite slope, because the next sample of a trailing edge can still hit
       age_next[lead] = age_q[lead] + 1'b1;
       opposite = rising_q[lead] ? falls[lead] : rises[lead];
-      hit[lead] = in_use[lead] && armed_q[lead] && opposite
-               && width_t'(age_next[lead]) >= width_min && width_t'(age_next[lead]) <= width_max;
-      keep[lead] = in_use[lead] && armed_q[lead] && !opposite
+      early = width_t'(age_next[lead]) < width_min;
+      hit[lead] = in_use[lead] && armed_q[lead] && opposite && !early
+               && width_t'(age_next[lead]) <= width_max;
+      keep[lead] = in_use[lead] && armed_q[lead] && (!opposite || early)
                 && width_t'(age_next[lead]) <= width_max;
       arm[lead] = in_use[lead] && !armed_q[lead] && hold_q == '0 && (rises[lead] || falls[lead]);
+
+      // Leave out every sample past the threshold, so a pulse cannot raise it above its own second edge
+      noise_update[lead] = in_use[lead] && !(rises[lead] || falls[lead]);
+      short_sum_next[lead] = short_sum_q[lead] + short_sum_t'(magnitude[lead])
+                          - (short_sum_q[lead] >> PacerNoiseShortShift);
+      long_sum_next[lead] = long_sum_q[lead] + long_sum_t'(magnitude[lead])
+                         - (long_sum_q[lead] >> PacerNoiseLongShift);
     end
   end
 
@@ -187,6 +234,8 @@ module rbl_pacer_detector
       rising_q <= '0;
       age_q <= '0;
       onset_q <= '0;
+      short_sum_q <= '0;
+      long_sum_q <= '0;
       hold_q <= '0;
       gather_q <= 1'b0;
       gather_count_q <= '0;
@@ -199,6 +248,8 @@ module rbl_pacer_detector
       rising_q <= '0;
       age_q <= '0;
       onset_q <= '0;
+      short_sum_q <= '0;
+      long_sum_q <= '0;
       hold_q <= '0;
       gather_q <= 1'b0;
       gather_count_q <= '0;
@@ -222,6 +273,11 @@ module rbl_pacer_detector
           onset_q[lead] <= stamp;
         end else if (keep[lead]) begin
           age_q[lead] <= age_next[lead];
+        end
+
+        if (noise_update[lead]) begin
+          short_sum_q[lead] <= short_sum_next[lead];
+          long_sum_q[lead] <= long_sum_next[lead];
         end
       end
       armed_q <= (enable_i && !emit) ? (keep | arm) : '0;
@@ -354,6 +410,23 @@ module rbl_pacer_detector
   a_gather_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gather_q |-> gather_count_q < gather_t'(PacerGatherSamples));
+
+  // Noise threshold checks per lead
+  for (genvar lead = 0; lead < NumLeads; lead++) begin : g_noise_check
+    a_threshold_floor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_threshold[lead] >= threshold);
+
+    a_magnitude_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && in_use[lead] |-> difference[lead] < difference_t'(1 << MagnitudeWidth)
+        && difference[lead] > -difference_t'(1 << MagnitudeWidth));
+
+    a_noise_steep_sample :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && (rises[lead] || falls[lead])
+        |=> $stable(short_sum_q[lead]) && $stable(long_sum_q[lead]));
+  end
 
   a_hold_covers_gather :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gather_q && enable_i |-> hold_q != '0);

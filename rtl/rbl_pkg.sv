@@ -85,6 +85,11 @@ package rbl_pkg;
   localparam int unsigned PacerHoldoffSamples = 48;
   localparam int unsigned PacerWidthMaxLimit = 40;
 
+  // Pacer noise threshold, a multiple of the mean |difference| over a short and a long span
+  localparam int unsigned PacerNoiseShortShift = 5;
+  localparam int unsigned PacerNoiseLongShift = 7;
+  localparam int unsigned PacerNoiseMultiple = 7;
+
   // A window can arrive up to 60 samples before its first tick, while the latest window's last
   // ticks are still on their way, so windows merge across gaps shorter than this plus one tick
   localparam int unsigned PacerMergeTicks =

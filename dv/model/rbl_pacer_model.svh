@@ -8,6 +8,11 @@ class rbl_pacer_model;
   localparam int unsigned WidthLimit = 40;
   localparam int unsigned BlankStart = 3;
   localparam int unsigned TimingSpan = 20;
+  localparam int unsigned NoiseMultiple = 7;
+  localparam int unsigned ShortShift = 5;
+  localparam int unsigned ShortWidth = 25;
+  localparam int unsigned LongShift = 7;
+  localparam int unsigned LongWidth = 27;
   localparam longint RailLevel = 64'd1 << 19;
 
   typedef struct {
@@ -25,6 +30,8 @@ class rbl_pacer_model;
 
   // Per-lead state
   longint previous[NumLeads];
+  longint unsigned short_sum[NumLeads];
+  longint unsigned long_sum[NumLeads];
   int unsigned guard[NumLeads];
   bit armed[NumLeads];
   bit rising[NumLeads];
@@ -65,6 +72,8 @@ class rbl_pacer_model;
   function void start_run();
     foreach (previous[lead]) begin
       previous[lead] = 0;
+      short_sum[lead] = 0;
+      long_sum[lead] = 0;
       guard[lead] = GuardSamples;
       armed[lead] = 1'b0;
       rising[lead] = 1'b0;
@@ -101,8 +110,12 @@ class rbl_pacer_model;
 
     foreach (previous[lead]) begin
       longint difference = value[lead] - previous[lead];
-      bit rises = difference > threshold;
-      bit falls = difference < -threshold;
+      longint short_threshold = longint'((NoiseMultiple * short_sum[lead]) >> ShortShift);
+      longint long_threshold = longint'((NoiseMultiple * long_sum[lead]) >> LongShift);
+      longint noise_threshold = (short_threshold > long_threshold) ? short_threshold : long_threshold;
+      longint lead_threshold = (noise_threshold > threshold) ? noise_threshold : threshold;
+      bit rises = difference > lead_threshold;
+      bit falls = difference < -lead_threshold;
       bit railed = (value[lead] >= RailLevel) || (value[lead] <= -RailLevel);
       int unsigned guard_read = guard[lead];
       bit in_use;
@@ -111,14 +124,25 @@ class rbl_pacer_model;
       guard[lead] = railed ? GuardSamples : (guard[lead] > 0 ? guard[lead] - 1 : 0);
       in_use = enable && lead_enable[lead] && usable[lead] && guard_read == 0 && !railed;
 
-      // Width test on the state before the sample
+      // Update the noise sums on every quiet sample of a lead in use
+      if (in_use && !rises && !falls) begin
+        longint unsigned magnitude = longint'(difference < 0 ? -difference : difference);
+        short_sum[lead] += magnitude - (short_sum[lead] >> ShortShift);
+        long_sum[lead] += magnitude - (long_sum[lead] >> LongShift);
+        if (short_sum[lead] >= (64'd1 << ShortWidth) || long_sum[lead] >= (64'd1 << LongWidth))
+          $error("pacer model: noise sums %0d and %0d of lead %0d overflow", short_sum[lead], long_sum[lead], lead);
+      end
+
+      // Test the width on the state before the sample, passing over an early opposite slope
       if (!in_use) begin
         armed[lead] = 1'b0;
       end else if (armed[lead]) begin
         int unsigned k = age[lead] + 1;
         bit opposite = rising[lead] ? falls : rises;
-        if (opposite || k > high) begin
-          if (opposite && k >= low && k <= high) hits[lead] = 1'b1;
+        if (k > high) begin
+          armed[lead] = 1'b0;
+        end else if (opposite && k >= low) begin
+          hits[lead] = 1'b1;
           armed[lead] = 1'b0;
         end else begin
           age[lead] = k;

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check a pacer detector test log against a model of the pacer detector page."""
 
+import math
 import os
 import sys
 
@@ -14,12 +15,29 @@ WIDTH_LIMIT = 40
 BLANK_START = 3
 TIMING_EXTRA = 20
 MERGE = 5
+NOISE_MULTIPLE = 7
+SHORT_SHIFT = 5
+SHORT_WIDTH = 25
+LONG_SHIFT = 7
+LONG_WIDTH = 27
 MASK48 = (1 << 48) - 1
 MASK32 = (1 << 32) - 1
 
 # A mark belongs to a pulse when its onset lies this many samples around the pulse start
 ONSET_EARLY = 1
 ONSET_LATE = 4
+
+# Inside a burst, a lead that noise armed can take a pulse edge as its opposite slope, so the onset
+# can lead the pulse by up to the longest width
+NOISY_ONSET_EARLY = WIDTH_LIMIT
+
+# Abrupt bursts may give false marks within this many samples of their onset, at these rates per lead
+# onset, by burst level in uV
+ONSET_SPAN = 25
+ONSET_RATES = {200: 1 / 80, 500: 1 / 2, 1000: 1}
+
+# Pulses inside a burst may be missed at up to these rates, by burst level in uV
+INSIDE_MISS_RATES = {100: 1 / 130, 200: 2 / 60}
 
 
 class Model:
@@ -33,6 +51,8 @@ class Model:
     def restart(self):
         self.phase = 0
         self.previous = [0] * LEADS
+        self.short_sum = [0] * LEADS
+        self.long_sum = [0] * LEADS
         self.guard = [GUARD] * LEADS
         self.armed = [False] * LEADS
         self.rising = [False] * LEADS
@@ -62,8 +82,13 @@ class Model:
             value = values[lead]
             difference = value - self.previous[lead]
             self.previous[lead] = value
-            rises = difference > threshold
-            falls = difference < -threshold
+            short_sum = self.short_sum[lead]
+            long_sum = self.long_sum[lead]
+            noise_threshold = max((NOISE_MULTIPLE * short_sum) >> SHORT_SHIFT,
+                                  (NOISE_MULTIPLE * long_sum) >> LONG_SHIFT)
+            lead_threshold = max(threshold, noise_threshold)
+            rises = difference > lead_threshold
+            falls = difference < -lead_threshold
             railed = value >= RAIL or value <= -RAIL
             guard_was = self.guard[lead]
             if railed:
@@ -73,15 +98,25 @@ class Model:
             in_use = (enable and (lead_enable >> lead) & 1 and (usable >> lead) & 1
                       and guard_was == 0 and not railed)
 
+            # Update the noise sums on every quiet sample of a lead in use
+            if in_use and not (rises or falls):
+                short_sum += abs(difference) - (short_sum >> SHORT_SHIFT)
+                long_sum += abs(difference) - (long_sum >> LONG_SHIFT)
+                if short_sum >= 1 << SHORT_WIDTH or long_sum >= 1 << LONG_WIDTH:
+                    raise ValueError(f"noise sums {short_sum} and {long_sum} of lead {lead} overflow")
+                self.short_sum[lead] = short_sum
+                self.long_sum[lead] = long_sum
+
+            # Test the width, passing over an opposite slope below the shortest width
             if not in_use:
                 armed[lead] = False
             elif self.armed[lead]:
                 age = self.age[lead] + 1
                 opposite = falls if self.rising[lead] else rises
-                if opposite and w_min <= age <= w_max:
-                    hits.append(lead)
+                if age > w_max:
                     armed[lead] = False
-                elif opposite or age > w_max:
+                elif opposite and age >= w_min:
+                    hits.append(lead)
                     armed[lead] = False
                 else:
                     self.age[lead] = age
@@ -152,7 +187,7 @@ def parse(path):
             tag = field[0]
             if tag == "N":
                 name = field[1]
-            elif tag in ("S", "K", "W", "P", "R", "C", "E"):
+            elif tag in ("S", "K", "W", "P", "B", "L", "R", "C", "E"):
                 entries.append((tag, field[1:]))
     return name, entries
 
@@ -208,27 +243,66 @@ def main():
     # Every pulse that must be found gets exactly one mark, and nothing else gets one
     pulses = [[int(field[0]), int(field[1]), float(field[2]), int(field[7]), 0]
               for tag, field in entries if tag == "P"]
+    bursts = [(int(field[0]), int(field[1]), int(field[2]), float(field[3]), float(field[4]))
+              for tag, field in entries if tag == "B"]
+    steps = [(int(field[0]), int(field[1]), int(field[2]), float(field[3]))
+             for tag, field in entries if tag == "L"]
+
+    def surroundings(sample, leads=(1 << LEADS) - 1):
+        """Name the bursts and lead-off steps on the given leads around a sample, for the report."""
+        if sample is None:
+            return ""
+        names = [f"{rms:.0f} uV burst at {rate / 1000:g} kHz on lead {lead}"
+                 for lead, start, stop, rms, rate in bursts
+                 if start <= sample < stop and (leads >> lead) & 1]
+        names += [f"lead-off step to {level:g} on lead {lead}"
+                  for lead, start, stop, level in steps
+                  if start - 64 <= sample < stop + 128 and (leads >> lead) & 1]
+        return f", {', '.join(names)}" if names else ""
+
     false_marks = 0
+    false_in_bursts = 0
+    onset_marks = {}
     for mark in got_marks:
         onset = stamp_to_sample.get((mark[1], mark[2]))
         owner = None
         if onset is not None:
             for pulse in pulses:
-                if pulse[0] - ONSET_EARLY <= onset <= pulse[0] + ONSET_LATE:
+                early = NOISY_ONSET_EARLY if "burst" in surroundings(pulse[0]) else ONSET_EARLY
+                if pulse[0] - early <= onset <= pulse[0] + ONSET_LATE:
                     if owner is None or abs(onset - pulse[0]) < abs(onset - owner[0]):
                         owner = pulse
         if owner is None:
-            print(f"false mark at tick {mark[1]} phase {mark[2]} (sample {onset})")
+            context = surroundings(onset, mark[3])
+            print(f"false mark at tick {mark[1]} phase {mark[2]} leads {mark[3]:03b} "
+                  f"(sample {onset}){context}")
             false_marks += 1
+            false_in_bursts += "burst" in context
+            levels = {round(rms) for lead, start, _, rms, _ in bursts
+                      if start <= onset < start + ONSET_SPAN and (mark[3] >> lead) & 1}
+            if levels:
+                level = max(levels)
+                onset_marks[level] = onset_marks.get(level, 0) + 1
         else:
             owner[4] += 1
+    def inside_level(sample):
+        levels = [round(rms) for _, start, stop, rms, _ in bursts if start <= sample < stop]
+        return max(levels) if levels else None
+
     missed = 0
     doubled = 0
     unwanted = 0
+    inside_pulses = {}
+    inside_missed = {}
     for start, _, width, wanted, marks in pulses:
+        level = inside_level(start)
+        if wanted == 1 and level is not None:
+            inside_pulses[level] = inside_pulses.get(level, 0) + 1
         if wanted == 1 and marks == 0:
-            print(f"missed pulse of {width:.0f} us at sample {start}")
+            print(f"missed pulse of {width:.0f} us at sample {start}{surroundings(start)}")
             missed += 1
+            if level is not None:
+                inside_missed[level] = inside_missed.get(level, 0) + 1
         elif wanted == 1 and marks > 1:
             print(f"pulse of {width:.0f} us at sample {start} marked {marks} times")
             doubled += 1
@@ -236,9 +310,31 @@ def main():
             print(f"pulse of {width:.0f} us at sample {start} should not be marked")
             unwanted += 1
     required = sum(1 for pulse in pulses if pulse[3] == 1)
+    if bursts:
+        lead_seconds = sum(stop - start for _, start, stop, _, _ in bursts) / 16000
+        inside = sum(1 for pulse in pulses if "burst" in surroundings(pulse[0]))
+        print(f"{len(bursts)} noise bursts over {lead_seconds:.1f} lead-seconds, {false_in_bursts} "
+              f"false marks in them, {inside} pulses inside them")
     print(f"{name}: {required} pulses to find, {missed} missed, {doubled} marked twice, "
           f"{unwanted} marked against the settings, {false_marks} false marks")
     errors += missed + doubled + unwanted + false_marks
+
+    # Excuse misses inside bursts up to the allowed rate for the level
+    for level, count in sorted(inside_pulses.items()):
+        allowed = math.ceil(INSIDE_MISS_RATES.get(level, 0) * count)
+        misses = inside_missed.get(level, 0)
+        if misses or allowed:
+            print(f"{level} uV bursts: {misses} of {count} pulses inside missed, {allowed} allowed")
+        errors -= min(misses, allowed)
+
+    # Excuse marks at burst onsets up to the allowed rate for the level
+    for level in sorted({round(rms) for _, _, _, rms, _ in bursts}):
+        onsets = sum(1 for _, _, _, rms, _ in bursts if round(rms) == level)
+        allowed = math.ceil(ONSET_RATES.get(level, 0) * onsets)
+        marks = onset_marks.get(level, 0)
+        if marks or allowed:
+            print(f"{level} uV bursts: {marks} false marks at {onsets} lead onsets, {allowed} allowed")
+        errors -= min(marks, allowed)
 
     print("CHECK PASSED" if errors == 0 else f"CHECK FAILED: {errors} errors")
     return 0 if errors == 0 else 1

@@ -33,6 +33,7 @@ module tb_pacer_detector;
     real start;
     real stop;
     real rms;
+    real rate;
   } burst_t;
 
   typedef struct {
@@ -106,6 +107,8 @@ module tb_pacer_detector;
   burst_t bursts[$];
   lead_off_t lead_offs[$];
   real noise_rms;
+  real knot_rate;
+  int beat_count;
 
   // Modulator, noise and CIC state per lead
   real first_integrator[NumLeads];
@@ -114,6 +117,7 @@ module tb_pacer_detector;
   real noise_left[NumLeads];
   real noise_right[NumLeads];
   longint burst_knot[NumLeads];
+  real burst_rate[NumLeads];
   real burst_left[NumLeads];
   real burst_right[NumLeads];
   cic_value_t integrator[NumLeads][4];
@@ -138,13 +142,20 @@ module tb_pacer_detector;
     return value / MillivoltsPerFullScale;
   endfunction
 
-  // Broadband noise from knots at 8 kHz, linearly interpolated
-  function automatic real knot_noise(int lead, real time_s, bit burst);
+  // Broadband noise from independent knots, linearly interpolated, at 8 kHz unless given
+  function automatic real knot_noise(int lead, real time_s, bit burst, real rate = 8000.0);
     real position;
     longint knot;
-    position = time_s * 8000.0;
+    position = time_s * rate;
     knot = longint'($floor(position));
     if (burst) begin
+      // Start the stream afresh at a new knot rate, because its knot count belongs to the old one
+      if (rate != burst_rate[lead]) begin
+        burst_rate[lead]  = rate;
+        burst_knot[lead]  = knot;
+        burst_left[lead]  = normal();
+        burst_right[lead] = normal();
+      end
       while (burst_knot[lead] < knot) begin
         burst_knot[lead]++;
         burst_left[lead]  = burst_right[lead];
@@ -173,7 +184,7 @@ module tb_pacer_detector;
     foreach (bursts[index]) begin
       if (bursts[index].lead == lead && time_s >= bursts[index].start &&
           time_s < bursts[index].stop) begin
-        value += bursts[index].rms * knot_noise(lead, time_s, 1'b1);
+        value += bursts[index].rms * knot_noise(lead, time_s, 1'b1, bursts[index].rate);
       end
     end
     foreach (pulses[index]) begin
@@ -325,6 +336,29 @@ module tb_pacer_detector;
               amplitude_mv * projection[1], amplitude_mv * projection[2], tail_ratio, expected);
   endtask
 
+  task automatic add_burst(int lead, real start, real stop, real rms_mv, real rate);
+    burst_t burst;
+    burst.lead  = lead;
+    burst.start = start;
+    burst.stop  = stop;
+    burst.rms   = millivolts(rms_mv);
+    burst.rate  = rate;
+    bursts.push_back(burst);
+    $fdisplay(log_file, "B %0d %0d %0d %0.1f %0.0f", lead, longint'(start * 16_000.0),
+              longint'(stop * 16_000.0), rms_mv * 1000.0, rate);
+  endtask
+
+  task automatic add_lead_off(int lead, real start, real stop, real level);
+    lead_off_t step;
+    step.lead  = lead;
+    step.start = start;
+    step.stop  = stop;
+    step.level = level;
+    lead_offs.push_back(step);
+    $fdisplay(log_file, "L %0d %0d %0d %0.2f", lead, longint'(start * 16_000.0),
+              longint'(stop * 16_000.0), level);
+  endtask
+
   task automatic add_beat(real center, real sigma, real amplitude_mv, real projection[NumLeads]);
     wave_t wave;
     wave.center = center;
@@ -354,6 +388,12 @@ module tb_pacer_detector;
     end
     for (int index = waves.size() - 1; index >= 0; index--) begin
       if (waves[index].center + 6.0 * waves[index].sigma < now - 0.01) waves.delete(index);
+    end
+    for (int index = bursts.size() - 1; index >= 0; index--) begin
+      if (bursts[index].stop < now - 0.01) bursts.delete(index);
+    end
+    for (int index = lead_offs.size() - 1; index >= 0; index--) begin
+      if (lead_offs[index].stop < now - 0.01) lead_offs.delete(index);
     end
   endfunction
 
@@ -431,6 +471,7 @@ module tb_pacer_detector;
       noise_left[lead] = 0.0;
       noise_right[lead] = 0.0;
       burst_knot[lead] = -1;
+      burst_rate[lead] = 8000.0;
       burst_left[lead] = 0.0;
       burst_right[lead] = 0.0;
     end
@@ -451,6 +492,8 @@ module tb_pacer_detector;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "pulses";
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    if (!$value$plusargs("knots=%f", knot_rate)) knot_rate = 8000.0;
+    if (!$value$plusargs("beats=%d", beat_count)) beat_count = 36;
     log_file = $fopen({outdir, "/pacer.log"}, "w");
     if (log_file == 0) begin
       $display("TEST FAILED: cannot open %s/pacer.log", outdir);
@@ -533,14 +576,13 @@ module tb_pacer_detector;
       "muscle": begin
         // Broadband noise bursts of up to 100 uV RMS with beats underneath
         for (int index = 0; index < 12; index++) begin
-          burst_t burst;
-          burst.lead  = index % NumLeads;
-          burst.start = current_time() + 0.05;
-          burst.stop  = burst.start + uniform(0.2, 0.5);
-          burst.rms   = millivolts(uniform(0.05, 0.1));
-          bursts.push_back(burst);
+          real start;
+          real stop;
+          start = current_time() + 0.05;
+          stop  = start + uniform(0.2, 0.5);
+          add_burst(index % NumLeads, start, stop, uniform(0.05, 0.1), 8000.0);
           random_projection(projection);
-          add_beat(burst.start + 0.1, uniform(0.008, 0.013), uniform(0.5, 2.5), projection);
+          add_beat(start + 0.1, uniform(0.008, 0.013), uniform(0.5, 2.5), projection);
           run_for(0.6);
           prune();
         end
@@ -621,6 +663,224 @@ module tb_pacer_detector;
         end
         enable <= 1'b1;
         run_for(0.1);
+      end
+      "wideband": begin
+        // Bursts of noise with power up to several kHz on every lead, beats underneath
+        $display("bursts with independent values at %0.0f Hz", knot_rate);
+        run_for(0.05);
+        for (int index = 0; index < 12; index++) begin
+          real start;
+          real stop;
+          start = current_time() + 0.05;
+          stop  = start + 1.5;
+          for (int lead = 0; lead < NumLeads; lead++) begin
+            add_burst(lead, start, stop, (index % 2 == 0) ? 0.1 : uniform(0.05, 0.1), knot_rate);
+          end
+          for (real center = start + 0.1; center < stop; center += uniform(0.25, 0.4)) begin
+            random_projection(projection);
+            add_beat(center, uniform(0.004, 0.006), uniform(1.0, 5.0), projection);
+          end
+          run_for(stop - current_time() + 0.1);
+          prune();
+        end
+      end
+      "burst_pulses": begin
+        // Pulses of 1.5 mV on the noisy lead alone, just before, inside and just after a burst
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          int  lead;
+          int  place;
+          real rate;
+          real width;
+          real start;
+          real pulse_start;
+          lead  = index % NumLeads;
+          rate  = (index % 2 == 0) ? 8000.0 : 16000.0;
+          width = ((index / 2) % 2 == 0) ? 0.0001 : 0.002;
+          place = (index / 4) % 3;
+          foreach (projection[other]) projection[other] = 0.0;
+          projection[lead] = (index < 12) ? 1.0 : -1.0;
+          start = current_time() + 0.02;
+          case (place)
+            0: begin
+              pulse_start = start;
+              add_burst(lead, start + width + uniform(0.002, 0.01), start + 0.2, 0.1, rate);
+            end
+            1: begin
+              pulse_start = start + uniform(0.08, 0.15);
+              add_burst(lead, start, start + 0.25, 0.1, rate);
+            end
+            default: begin
+              pulse_start = start + 0.2 + uniform(0.002, 0.01);
+              add_burst(lead, start, start + 0.2, 0.1, rate);
+            end
+          endcase
+          add_pulse(pulse_start, width, 1.5, projection, 0.0, 1);
+          run_for(0.35);
+          prune();
+        end
+      end
+      "noise_pulses": begin
+        // Bursts of 100 and 200 uV on every lead with pulses inside them and small pulses after them
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          real rms;
+          real rate;
+          real start;
+          real stop;
+          int  lead;
+          rms   = (index % 2 == 0) ? 0.1 : 0.2;
+          rate  = ((index / 2) % 2 == 0) ? 8000.0 : 16000.0;
+          start = current_time() + 0.03;
+          stop  = start + uniform(0.2, 0.5);
+          for (int other = 0; other < NumLeads; other++) add_burst(other, start, stop, rms, rate);
+
+          // Place a scored pulse inside the burst, and at 200 uV an unscored one of 1.5 mV
+          lead = $urandom_range(NumLeads - 1);
+          foreach (projection[other]) projection[other] = 0.0;
+          projection[lead] = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+          add_pulse(start + uniform(0.05, 0.09), uniform(0.0001, 0.002),
+                    (rms > 0.15) ? uniform(2.0, 5.0) : uniform(1.5, 5.0), projection, 0.0, 1);
+          if (rms > 0.15) begin
+            add_pulse(stop - uniform(0.05, 0.09), (index % 4 == 1) ? 0.0001 : 0.002, 1.5, projection,
+                      0.0, -1);
+          end
+
+          // Follow the burst with a pulse of 1.5 mV
+          lead = $urandom_range(NumLeads - 1);
+          foreach (projection[other]) projection[other] = 0.0;
+          projection[lead] = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+          add_pulse(stop + 0.02, ((index / 4) % 2 == 0) ? 0.0001 : uniform(0.0001, 0.002), 1.5,
+                    projection, 0.0, 1);
+          run_for(stop + 0.08 - current_time());
+          prune();
+        end
+      end
+      "loud_bursts": begin
+        // Abrupt bursts of 0.5 and 1 mV on every lead, each followed by a pulse of 1.5 mV
+        run_for(0.05);
+        for (int index = 0; index < 16; index++) begin
+          real start;
+          real stop;
+          start = current_time() + 0.03;
+          stop  = start + 0.3;
+          for (int lead = 0; lead < NumLeads; lead++) begin
+            add_burst(lead, start, stop, (index % 2 == 0) ? 0.5 : 1.0,
+                      ((index / 2) % 2 == 0) ? 8000.0 : 16000.0);
+          end
+          random_projection(projection);
+          add_beat(start + 0.15, uniform(0.004, 0.006), uniform(1.0, 5.0), projection);
+          foreach (projection[other]) projection[other] = 0.0;
+          projection[index % NumLeads] = ((index / 4) % 2 == 0) ? 1.0 : -1.0;
+          add_pulse(stop + 0.02, ((index / 8) % 2 == 0) ? 0.0001 : 0.002, 1.5, projection, 0.0, 1);
+          run_for(stop + 0.08 - current_time());
+          prune();
+        end
+      end
+      "large_pulses": begin
+        // Pulses of 40 to 140 mV, beyond the rail level, on one lead or with smaller copies on the others
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          real width;
+          width = (index % 3 == 0) ? 0.0001 : ((index % 3 == 1) ? 0.002 : uniform(0.0001, 0.002));
+          foreach (projection[other]) begin
+            projection[other] = (index % 2 == 0) ? 0.0 : uniform(0.2, 0.5);
+          end
+          projection[index % NumLeads] = 1.0;
+          if ((index / 2) % 2 != 0) begin
+            foreach (projection[other]) projection[other] = -projection[other];
+          end
+          add_pulse(current_time() + 0.02, width, 40.0 + 100.0 * index / 23.0, projection,
+                    (index % 4 == 3) ? 0.2 : 0.0, 1);
+          run_for(0.15);
+          prune();
+        end
+      end
+      "narrow_pulses": begin
+        // Pulses of 0.1 ms at exactly 1.5 mV on one lead, the others flat
+        run_for(0.05);
+        for (int index = 0; index < 48; index++) begin
+          foreach (projection[other]) projection[other] = 0.0;
+          projection[index % NumLeads] = ((index / NumLeads) % 2 == 0) ? 1.0 : -1.0;
+          add_pulse(current_time() + uniform(0.02, 0.03), 0.0001, 1.5, projection,
+                    (index % 4 == 3) ? 0.2 : 0.0, 1);
+          run_for(0.1);
+          prune();
+        end
+      end
+      "random": begin
+        // Sharp and wide complexes, paced or not, with bursts and lead-off steps at random
+        real burst_end[NumLeads];
+        real levels[6] = '{1.0, -1.0, 0.95, 0.6, 0.4, -0.4};
+        int paced;
+        int burst_number;
+        int step_number;
+        paced = 0;
+        burst_number = 0;
+        step_number = 0;
+        foreach (burst_end[lead]) burst_end[lead] = 0.0;
+        run_for(0.05);
+        for (int index = 0; index < beat_count; index++) begin
+          real start;
+          real rr;
+          real center;
+          real beat_projection[NumLeads];
+          int  lead;
+          start  = current_time();
+          rr     = uniform(0.45, 0.9);
+          center = start + uniform(0.13, 0.16);
+
+          // Put a pacing pulse ahead of the complex
+          if ($urandom_range(1) != 0) begin
+            real width;
+            width = uniform(0.0001, 0.002);
+            if (paced % 4 == 0) width = 0.0001;
+            if (paced % 4 == 1) width = 0.002;
+            random_projection(projection);
+            projection[$urandom_range(NumLeads-1)] = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+            for (int other = 0; other < NumLeads; other++) begin
+              if ($urandom_range(2) == 0 && projection[other] < 1.0 && projection[other] > -1.0)
+                projection[other] = 0.0;
+            end
+            add_pulse(center - uniform(0.034, 0.05), width, uniform(1.5, 10.0), projection,
+                      ($urandom_range(2) == 0) ? uniform(0.1, 0.3) : 0.0, 1);
+            paced++;
+          end
+
+          // Add a complex, sharp as the 150 Hz low-pass passes it, or wide
+          random_projection(beat_projection);
+          if ($urandom_range(3) == 0) begin
+            add_beat(center, uniform(0.02, 0.035), uniform(0.5, 2.5), beat_projection);
+          end else begin
+            add_beat(center, uniform(0.004, 0.006), uniform(1.0, 5.0), beat_projection);
+          end
+
+          // Start a burst on a lead whose last burst has ended
+          lead = $urandom_range(NumLeads - 1);
+          if ($urandom_range(1) == 0 && burst_end[lead] < start) begin
+            real burst_start;
+            burst_start = start + uniform(0.0, 0.6 * rr);
+            burst_end[lead] = burst_start + uniform(0.2, 0.8);
+            add_burst(lead, burst_start, burst_end[lead], uniform(0.05, 0.1),
+                      ($urandom_range(1) != 0) ? 16000.0 : 8000.0);
+            burst_number++;
+          end
+
+          // Step a lead off after the complex, clear of the next pulse
+          if ($urandom_range(4) == 0) begin
+            real step_start;
+            step_start = center + uniform(0.15, 0.2);
+            add_lead_off($urandom_range(NumLeads - 1), step_start, step_start + uniform(0.01, 0.1),
+                         levels[$urandom_range(5)]);
+            step_number++;
+          end
+
+          run_for(rr);
+          prune();
+        end
+        run_for(0.1);
+        $display("random record: %0d beats, %0d paced, %0d bursts, %0d lead-off steps", beat_count,
+                 paced, burst_number, step_number);
       end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
