@@ -970,6 +970,65 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - 40 mV, 1 ms pulses with a 4 ms recharge tail on the T waves of 15
        beats, notch quality factor 10
      - no false detection, no beat missed
+   * - ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``
+     - 40 mV, 0.1 ms pulses, or 20 mV, 0.5 ms pulses with an 8 ms recharge
+       tail, 500 or 450 ms after every second R wave, notch quality factor 10
+     - no false detection, no beat missed
+   * - ``qrs_pacer_on_t_wave``
+     - 5 mV, 2 ms pulses 250 ms after every second R wave, notch quality
+       factor 10
+     - no false detection, no beat missed
+   * - ``qrs_pacer_learning``
+     - 20 mV, 1 ms pulses with a 4 ms tail 500 ms after every R wave from the
+       start of learning, notch quality factor 10
+     - no false detection, no beat missed after learning
+   * - ``qrs_pacer_wide_large``
+     - 40 mV, 1 ms pulses with a 4 ms tail 40 ms before every second beat,
+       which is wide, D of 29, notch quality factor 10
+     - every beat found, paced beats pulsed and without the pacer flag
+   * - ``qrs_pacer_dual_chamber``
+     - every beat paced and wide, 10 mV, 0.5 ms pulses with a 4 ms tail 190
+       and 40 ms before each R wave, 60 Hz mains, notch quality factor 10
+     - every beat found, pulsed and without the pacer flag
+   * - ``qrs_pacer_no_capture``
+     - 10 mV, 1 ms pulses with a 4 ms tail before every third beat, which
+       is wide, every third pulse without a complex after it, notch quality
+       factor 10
+     - no false detection, no beat missed
+   * - ``qrs_pacer_weak_paced``
+     - narrow biphasic beats, every third beat a wide paced complex at half
+       size after a 5 mV, 2 ms pulse, notch quality factor 10
+     - sensitivity and positive predictivity
+   * - ``qrs_pacer_mixed``
+     - 150 s of narrow biphasic beats with premature beats, noise, wander,
+       mains and muscle bursts. Every third beat is a half-size paced wide
+       complex, every fifth pulse fails to capture, and 15 % of the cycles
+       carry a pulse without capture at a random point. Each pulse is 5 to
+       40 mV of either sign, 0.1 to 2 ms wide, with a tail of 0 to 8 ms or
+       none
+     - sensitivity and positive predictivity
+   * - ``qrs_pacer_clear``
+     - 20 mV, 1 ms pulses with a 4 ms tail 450 ms after every R wave,
+       ``clear_i`` 40 ticks after the end of a timing window
+     - model match across the restart, no false detection, scoring after
+       relearning
+   * - ``qrs_pacer_lead_off``
+     - 90 s with premature beats, every third beat paced and wide, pulses
+       without capture in 20 % of the cycles and one lead railed and
+       unusable for 20 s
+     - sensitivity and positive predictivity
+   * - ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``
+     - 72 mV, 2 ms pulses 500 ms after every second R wave, 0.2 mV of 50 Hz
+       or 0.5 mV of 60 Hz mains, notch quality factor 10
+     - no false detection, no beat missed
+   * - ``qrs_pacer_full_scale_tail``
+     - 72 mV, 2 ms pulses with an 8 ms recharge tail 250 ms after every
+       second R wave, notch quality factor 10
+     - no false detection, no beat missed
+   * - ``qrs_pacer_negative_tail``
+     - -40 mV, 1 ms pulses with a 4 ms tail 250 ms after every second R
+       wave, 0.3 mV of 60 Hz mains, notch quality factor 10
+     - no false detection, no beat missed
    * - ``qrs_energy_spread``
      - every third complex broad ventricular at 0.35 of its usual size, RR
        500 to 650 ms

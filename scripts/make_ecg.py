@@ -240,6 +240,11 @@ def main():
     weak_scale = float(spec.get("weakscale", "0.42"))
     drop = set(number_list(spec.get("drop", "")))
 
+    # Leave out every k-th paced beat, as a pulse that fails to capture
+    if "missevery" in spec:
+        every = int(spec["missevery"])
+        drop |= set(sorted(spiked)[every - 1::every])
+
     clean = np.zeros((LEADS, ticks))
     kinds = []
     placed = []
@@ -259,6 +264,8 @@ def main():
         scale *= float(spec.get("gain", "1"))
         if kind == "V":
             scale *= float(spec.get("vgain", "1"))
+        if number in spiked:
+            scale *= float(spec.get("spikegain", "1"))
         scale *= rng.uniform(0.9, 1.1) if "rr" not in spec else 1.0
         chosen.render(clean, time, scale, rr, placed)
         kinds.append(kind)
@@ -299,22 +306,73 @@ def main():
         spike_ticks.append(int(round(beats[number][0] * RATE)) + spike_offset)
     spike_ticks += number_list(spec.get("spiketick", ""))
 
-    # Add each pulse, with an exponential recharge tail of the opposite sign when a time constant is given
-    spike_level = float(spec.get("spikemv", "5"))
-    spike_width = int(spec.get("spikewidth", "2"))
-    tail_tau = float(spec.get("spiketail", "0")) / 1000
+    # Atrial pulses of dual-chamber pacing, at an offset (ms) from the R wave of each paced beat
+    if "atrial" in spec:
+        for number in sorted(spiked):
+            spike_ticks.append(int(round(beats[number][0] * RATE)) + int(spec["atrial"]))
+
+    # Pulses without capture at a fixed offset (ms) after the R wave of every k-th beat
+    pulse_rng = np.random.default_rng([int(spec.get("seed", "1")), 1])
+    if "loose" in spec:
+        every, offset = number_list(spec["loose"])
+        for number in range(1, len(beats), every):
+            spike_ticks.append(int(round(beats[number][0] * RATE)) + offset)
+
+    # Pulses without capture at a random point of the cycle, clear of both R waves
+    if "loosemix" in spec:
+        share = float(spec["loosemix"])
+        for time, rr, kind in beats[1:-1]:
+            if pulse_rng.uniform() < share:
+                spike_ticks.append(int(round((time + pulse_rng.uniform(0.15, rr - 0.15)) * RATE)))
+    spike_ticks = [position for position in spike_ticks if 0 <= position < ticks]
+
+    # Height (mV), width (ms) and recharge time constant (ms) of each pulse
+    pulses = []
     for position in spike_ticks:
-        noisy[:, position:position + spike_width] += spike_level
+        if "spikemix" in spec:
+            level = pulse_rng.uniform(5, 40) * pulse_rng.choice([-1.0, 1.0])
+            width = pulse_rng.choice([0.1, 0.2, 0.5, 1.0, 2.0])
+            tau = pulse_rng.choice([0.0, 2.0, 4.0, 8.0])
+        else:
+            level = float(spec.get("spikemv", "5"))
+            width = float(spec.get("spikewidth", "2"))
+            tau = float(spec.get("spiketail", "0"))
+        pulses.append((position, level, width, tau / 1000))
+
+    # Add each pulse as the charge it leaves in each tick, so a pulse shorter than a tick lands
+    # on one tick with its area. A recharge tail of the opposite sign carries the charge back.
+    for position, level, width, tail_tau in pulses:
+        whole = int(np.ceil(width))
+        for offset in range(min(whole, ticks - position)):
+            noisy[:, position + offset] += level * min(1.0, width - offset)
         if tail_tau > 0:
             after = np.arange(int(8 * tail_tau * RATE)) / RATE
-            tail = spike_level * spike_width / (RATE * tail_tau) * np.exp(-after / tail_tau)
-            stop = min(ticks, position + spike_width + len(tail))
-            noisy[:, position + spike_width:stop] -= tail[:stop - position - spike_width]
+            tail = level * width / (RATE * tail_tau) * np.exp(-after / tail_tau)
+            stop = min(ticks, position + whole + len(tail))
+            noisy[:, position + whole:stop] -= tail[:max(0, stop - position - whole)]
+    if pulses:
+        print(f"make_ecg: {len(pulses)} pacing pulses, {len(spiked & drop)} without capture")
 
     # Electrode off: the front end rails, and the filters ring when it returns
     if "offraw" in spec:
         lead, start, stop = number_list(spec["offraw"])
         noisy[lead, start:stop] = SAMPLE_MAX / LSB_PER_MV
+
+    # Blanking windows, energy and timing ranges in positions, as the pacer detector gives them
+    ranges = []
+    for number in set(number_list(spec.get("pace", ""))):
+        r_tick = int(round(beats[number][0] * RATE))
+        ranges.append((r_tick - 15, r_tick + 8))
+
+    # Stamp each pulse with the tick of its mark. The record is on the decimator's output time
+    # base, and the kernel centre of tick n lies among the CIC samples of tick n - 8.
+    for spike in spike_ticks:
+        first = spike - PACER_MARK_LAG + PACER_BLANK_START
+        ranges.append((first, first + PACER_BLANK_LENGTH - 1))
+    windows = []
+    arrive = int(spec.get("blankarrive", "8"))
+    for first, last in sorted(ranges):
+        add_window(windows, first - arrive, first, last)
 
     conditioned = condition(noisy, spec, mains_at)
     reference = condition(clean, spec, mains_at)
@@ -348,22 +406,6 @@ def main():
         samples[lead] = rng.integers(-SAMPLE_MAX, SAMPLE_MAX, ticks)
         decimated[lead] = rng.integers(-SAMPLE_MAX, SAMPLE_MAX, ticks)
     timing = timing_branch(decimated, mains_at)
-
-    # Blanking windows, energy and timing ranges in positions, as the pacer detector gives them
-    ranges = []
-    for number in set(number_list(spec.get("pace", ""))):
-        r_tick = int(round(beats[number][0] * RATE))
-        ranges.append((r_tick - 15, r_tick + 8))
-
-    # Stamp each pulse with the tick of its mark. The record is on the decimator's output time
-    # base, and the kernel centre of tick n lies among the CIC samples of tick n - 8.
-    for spike in spike_ticks:
-        first = spike - PACER_MARK_LAG + PACER_BLANK_START
-        ranges.append((first, first + PACER_BLANK_LENGTH - 1))
-    windows = []
-    arrive = int(spec.get("blankarrive", "8"))
-    for first, last in sorted(ranges):
-        add_window(windows, first - arrive, first, last)
 
     # Expected flags: paced when a window touches the fit points or the confirmation span
     paced = set()
