@@ -471,6 +471,43 @@ module tb_signal_path;
     fiducial_log.push_back(fiducial);
   end
 
+  // Feed the model bit by bit from the source and keep its fiducials, marks and windows for scoring.
+  // Two bits reach the capture before RUN, as on the design, so the decimator phase is the same.
+  task automatic run_model_alone(real seconds, logic [6:0] start_select);
+    logic [NumLeads-1:0] bits;
+    logic [NumLeads-1:0] off;
+    real value[3];
+    longint total = longint'(seconds * 512000.0) + 2;
+
+    model.quality_on_strobe = 1'b0;
+    if (start_select != 7'h01) begin
+      model.set_cond_select(start_select);
+      model.commit();
+    end
+    for (longint n = 0; n < total; n++) begin
+      real time_s = n * BitPeriod;
+      source.sample(time_s, value);
+      foreach (modulators[lead]) bits[lead] = modulators[lead].step(value[lead]);
+      foreach (off[lead]) off[lead] = source.lead_off(lead, time_s);
+      if (n == 2) model.set_run(1'b1);
+      model.push_bits(bits, off);
+
+      // Move the results to the logs the scoring reads
+      while (model.fiducial_queue.size() != 0) begin
+        fiducial_t expected = model.fiducial_queue.pop_front();
+        fiducial_ticks.push_back(expected.tick);
+        fiducial_log.push_back(expected);
+      end
+      while (model.mark_queue.size() != 0) mark_log.push_back(model.mark_queue.pop_front());
+      while (model.blank_queue.size() != 0) blank_log.push_back(model.blank_queue.pop_front());
+      if (n % 512000 == 0) begin
+        $display("tb_signal_path: model alone at %0d s, %0d fiducials, %0d marks", n / 512000, fiducial_log.size(),
+                 mark_log.size());
+        $fflush();
+      end
+    end
+  endtask
+
   // Write the conditioning select and commit it, in the model too
   task automatic select_filters(logic [6:0] value);
     @(posedge clk);
@@ -819,6 +856,22 @@ module tb_signal_path;
       rsync_width = 8'd3;
       model.set_rsync_delay(rsync_delay);
       model.set_rsync_width(rsync_width);
+    end
+
+    // Score the model alone on the same record, with the design held in reset
+    if ($test$plusargs("model_only")) begin
+      run_model_alone(seconds, start_select);
+      case (test_name)
+        "paced": check_passed = score_record(2.8, seconds, 1'b0);
+        "pacer_false": check_passed = score_record(0.0, seconds, 1'b1);
+        default: begin
+          $display("tb_signal_path: the model alone scores only the paced and pacer_false records");
+          check_passed = 1'b0;
+        end
+      endcase
+      if (check_passed) $display("TEST PASSED");
+      else $display("TEST FAILED: a target was missed by the model alone");
+      $finish;
     end
 
     repeat (5) @(posedge clk);
