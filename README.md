@@ -94,7 +94,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Conditioned sample error against a double-precision model | 2 LSB | 0.5 LSB, every setting, 1-LSB step into 0.05 Hz included | `cond_*` |
-| QRS sensitivity and positive predictivity, detector bench | 99.5 % each | 100 % and 100 % over 1,251 beats of the listed records, the paced record `qrs_stats_paced` included. Pulses in diastole and weak broad complexes miss the target (see the known issues) | `qrs_stats_*`, `qrs_pacer_*`, `qrs_energy_spread` |
+| QRS sensitivity and positive predictivity, detector bench | 99.5 % each | 100 % and 100 % over 1,251 beats of the listed records, the paced record `qrs_stats_paced` included. Pulses in diastole, on T waves, in learning and without capture, and weak broad complexes, miss the target in 15 of the 20 `qrs_pacer_*` and `qrs_energy_spread` records (see the known issues) | `qrs_stats_*`, `qrs_pacer_*`, `qrs_energy_spread` |
+| Pacer marks in muscle noise bursts of 100 µV RMS | none | none in the listed records, with power up to 8 kHz | `signal_path_pacer_false`, `signal_path_pacer_false_b`, `pacer_wideband_*` |
 | QRS sensitivity and positive predictivity, paced records through the pacer path | 99.5 % each | 88.2 % in one measure on each of two short records (missed, see the known issues) | `signal_path_paced_a`, `signal_path_paced_b` |
 | R-sync latency from the R apex at the modulator input | under 50 ms | 41.1 to 48.1 ms at 30 to 240 bpm, 43.2 to 43.5 ms on narrow complexes | `qrs_apex_*`, `signal_path_rsync_*` |
 | R-sync jitter | one tick | 0.22 ms on narrow complexes, 1.3 to 2.9 ms on mixed records (missed, see the known issues) | `qrs_apex_narrow_low_noise`, `qrs_apex_mix_*`, `signal_path_rsync_*` |
