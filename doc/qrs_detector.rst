@@ -1050,7 +1050,7 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - ticks 32 to 72 cycles apart at random
      - same results as the model, outputs 28 cycles after each strobe
 
-Results of the last run, on 55 tests:
+Results of the last run, on 70 tests:
 
 .. list-table::
    :header-rows: 1
@@ -1069,10 +1069,20 @@ Results of the last run, on 55 tests:
        pulses in diastole 40 of 43 beats are missed.
    * - weak broad ventricular complexes (``qrs_energy_spread``, 98 beats)
      - 6 missed, 0 false, sensitivity 93.9%
+   * - paced unit records from ``qrs_pacer_short_diastole`` on (15 tests)
+     - ``qrs_pacer_short_diastole``, ``qrs_pacer_wide_large``,
+       ``qrs_pacer_dual_chamber`` and ``qrs_pacer_lead_off`` pass. Pulses
+       without a complex give false detections (23 in each 40 s record with
+       pulses in diastole or on T waves, 38 in ``qrs_pacer_learning``, 67 in
+       ``qrs_pacer_clear``, 7 in ``qrs_pacer_no_capture``), and after the
+       72 mV pulses of the three ``qrs_pacer_full_scale_*`` records no beat
+       is found. ``qrs_pacer_weak_paced`` misses 25 of 80 beats and
+       ``qrs_pacer_mixed`` misses 5 and adds 12 false in 140
    * - all other tests
      - 0 missed, 0 false
    * - all tests
-     - every run equal to the model, 47 of 55 pass
+     - every run equal to the model, 51 of 70 pass (the model check of a
+       failing run was made by hand)
    * - R-sync latency, narrow complexes (``qrs_apex_narrow_low_noise``, D = 25)
      - 43.24 to 43.45 ms, spread 0.22 ms
    * - R-sync latency at the smallest D (``qrs_apex_min_delay``)
