@@ -106,7 +106,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | Cells and area after synthesis for ASAP7 | | 341,203 cells, 79,724 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 24.7 ns, hold met, before placement (data pins only) | `make synth` |
 | Top-level simulation speed | | 0.009 to 0.012 simulated seconds per wall second | every `top_*` test |
-| `make test` CPU time | 10 minutes on 8 cores | about 15,000 to 16,000 CPU seconds, about 50 minutes on 8 cores (missed, see the known issues) | `make test` |
+| `make test` time | 10 minutes on 8 cores | 3,328 s of wall time on 8 cores (missed, see the known issues) | `make test` |
 
 ## Repository
 
