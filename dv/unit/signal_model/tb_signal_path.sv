@@ -627,6 +627,11 @@ module tb_signal_path;
     return passed && missed == 0 && false_marks == 0;
   endfunction
 
+  // Score a paced or pacer_false record over the span that test scores
+  function automatic bit score_pacer_test(string name, real seconds);
+    return (name == "paced") ? score_record(2.8, seconds, 1'b0) : score_record(0.0, seconds, 1'b1);
+  endfunction
+
   // Name the condition around a false mark: a lead-off step and the 0.3 s after it, a noise burst, or neither
   function automatic string false_mark_cause(real time_s);
     foreach (source.lead_offs[i]) begin
@@ -861,14 +866,12 @@ module tb_signal_path;
     // Score the model alone on the same record, with the design held in reset
     if ($test$plusargs("model_only")) begin
       run_model_alone(seconds, start_select);
-      case (test_name)
-        "paced": check_passed = score_record(2.8, seconds, 1'b0);
-        "pacer_false": check_passed = score_record(0.0, seconds, 1'b1);
-        default: begin
-          $display("tb_signal_path: the model alone scores only the paced and pacer_false records");
-          check_passed = 1'b0;
-        end
-      endcase
+      if (test_name == "paced" || test_name == "pacer_false") begin
+        check_passed = score_pacer_test(test_name, seconds);
+      end else begin
+        $display("tb_signal_path: the model alone scores only the paced and pacer_false records");
+        check_passed = 1'b0;
+      end
       if (check_passed) $display("TEST PASSED");
       else $display("TEST FAILED: a target was missed by the model alone");
       $finish;
@@ -1000,8 +1003,7 @@ module tb_signal_path;
           check_passed = 1'b0;
         end
       end
-      "paced": check_passed = score_record(2.8, seconds, 1'b0);
-      "pacer_false": check_passed = score_record(0.0, seconds, 1'b1);
+      "paced", "pacer_false": check_passed = score_pacer_test(test_name, seconds);
       default: ;
     endcase
     if (!check_passed) fail("measurement", "a target was missed, see above");
