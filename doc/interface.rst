@@ -289,6 +289,11 @@ Register map
      - RW
      - 0
      - [2k+1:2k] R-sync polarity of lead k: 0 or 3 learned, 1 positive, 2 negative
+   * - 0x098
+     - ``LEARN_TICKS``
+     - RW
+     - 2560
+     - [11:0] ticks of each QRS detector learning period, clamped to 512..4095
    * - 0x0A0
      - ``PRE_FIDUCIAL``
      - RW
@@ -506,6 +511,10 @@ Requests that meet
      - the request takes that beat record
    * - ``SNIPPET_REQUEST`` write while a request is pending
      - no effect beyond the pending request, which takes the next beat record
+   * - ``LEARN_TICKS`` write while the detector learns
+     - the running learning period ends at the new length, or on the next learning tick when that many ticks have already passed
+   * - ``LEARN_TICKS`` write in the cycle the detector captures a tick
+     - the tick uses the old value, and the next tick uses the new one
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
 

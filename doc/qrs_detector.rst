@@ -96,6 +96,10 @@ Ports
      - in
      - 12 bits
      - pause length in ticks
+   * - ``learn_ticks_i``
+     - in
+     - 12 bits
+     - learning period in ticks
    * - ``fiducial_valid_o``
      - out
      - logic
@@ -141,6 +145,8 @@ before use:
      - R, clamped to at least 198 (``RefractoryFloor``)
    * - ``pause_i``
      - P, clamped to 400..3000 (``PauseMin``, ``PauseMax``)
+   * - ``learn_ticks_i``
+     - learning length, clamped to at least 512 (``LearnTicksMin``)
    * - ``lead_enable_i``, ``polarity_mode_i``
      - used as they are
 
@@ -444,20 +450,36 @@ are defined below.
 Learning
 ^^^^^^^^
 
-The first 2,560 ticks after reset or ``clear_i`` are learning ticks, and so
-are the 2,560 ticks after a pause expiry that restarts learning (see
-deadlines). They are never eligible, and the detector only records ``smax``,
+A learning period lasts ``learn_ticks_i`` ticks (the ``LEARN_TICKS`` register,
+2,560 after reset, clamped to 512..4,095). One starts at reset, at
+``clear_i`` and at a pause expiry that restarts learning (see deadlines).
+Learning ticks are never eligible, and the detector only records ``smax``,
 the largest ``s[n]`` over them. The first 384 learning ticks
 (``LearnSettleTicks``) are left out of ``smax`` in every learning period.
 After a reset the decimator and conditioning filters start from zero state
 and ring for a few hundred ticks, and a maximum taken over that ringing can
-hold the threshold above every beat for many seconds at 30 bpm. The 2,176
-settled ticks are longer than the RR interval at 30 bpm (2,000 ticks) plus
-the rise of the smoothed energy, so they always hold a QRS complex and the
-levels are never learned from a P or T wave alone. A learning period without
-a complex would set a threshold low enough for the next T wave to be
-detected. While the last learning tick (the 2,560th) is processed, the
-levels are set from
+hold the threshold above every beat for many seconds at 30 bpm.
+
+The settled ticks (``LEARN_TICKS - 384``) must hold at least one QRS complex
+and the rise of its smoothed energy, about 40 ticks after the R wave, or the
+levels are learned from a P or T wave alone and the next T wave can be
+detected. With the default of 2,560 the 2,176 settled ticks are longer than
+the RR interval at 30 bpm (2,000 ticks) plus that rise, so no knowledge of
+the rhythm is needed. You can shorten learning when the rhythm is known, for
+example to 1,536 ticks when every RR interval is below 1,100 ms. A learning
+period without a complex is not an error. The levels then come from the
+largest energy seen, the detector can take the next T wave, and the levels
+move towards the real complexes with the updates below.
+
+The learning count starts at 0 on the first learning tick. A learning tick is
+the last one when its count is at least ``learn_ticks_i - 1``, with
+``learn_ticks_i`` as captured with that tick. A value written during learning
+therefore applies to the running period: a value at or below the ticks
+already counted ends learning on the next learning tick, and a larger value
+extends the period. A value written outside learning applies to the next
+learning period.
+
+While the last learning tick is processed, the levels are set from
 ``smax``, the anchor becomes that tick's index as a virtual anchor, ``E``
 becomes the index plus one and the watermark becomes the index minus 10
 (the larger ``TimingDelay``).
