@@ -8,7 +8,13 @@ timing was then revised, because the first build missed the jitter target,
 and the revision and the units still to be built were reviewed the same way
 (rows 20 to 26). The detector's timing specification was reviewed on its own
 before its RTL was written (rows 27 to 33). The pacer detector's noise
-threshold was reviewed the same way before its RTL (rows 34 and 35). Every case below held for the plan, and each
+threshold was reviewed the same way before its RTL (rows 34 and 35). After the
+paced records and the R-sync jitter missed their targets, the signal path was
+revised again (pacer pulse excision, a timing signal without the mains
+average, a fit that follows the complex width, and a broad-complex detection
+channel) and reviewed before any RTL (rows 36 to 40). That revision is not
+built yet, so its rows name the tests planned for it, and the known-issues
+page lists them. Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A row whose test does
 not exist yet says so, and the known-issues page lists it.
@@ -197,3 +203,28 @@ not exist yet says so, and the known-issues page lists it.
      - high
      - An opposite slope before the shortest width is passed over, and the next sample of the trailing edge gives the hit.
      - ``pacer_small_pulses``, ``pacer_narrow_pulses``
+   * - 36
+     - A 40 mV, 1 ms pulse with a -10 mV overshoot of 4 ms time constant. Excision that ends at the trailing edge leaves the overshoot, whose first difference (about 1,140 LSB) stays below the pacer slope threshold and which carries most of the area that rings the notch, so false detections follow for about 84 ticks. A biphasic pulse is marked at its phase change and its second phase passes, and a straight line to the first sample after the edge lands on the overshoot.
+     - high
+     - The overshoot is modelled as one exponential from the last edge, measured per pulse and subtracted at 16 kHz. The straight line ends on the corrected sample, a mark is final only after the width limit passes with no further edge, the delay line grows to about 3.5 ms and the mains estimate is frozen over pacer windows.
+     - Not built yet. Planned: paced unit and signal-path records with overshoots of 4 to 100 ms of both signs, biphasic pulses, a pulse on an R wave and one on a T wave. Today ``qrs_pacer_*``, ``signal_path_paced_a`` and ``signal_path_paced_b`` show the fault (known failures).
+   * - 37
+     - A broad complex (sigma 22 to 35 ms) ends 55 to 88 ticks after its apex and its falling half-peak crossing comes 26 to 41 ticks after it, while the pulse is due about 36 ticks after the apex, so a fit that needs a baseline after the complex or the falling width cannot finish in time.
+     - high
+     - The fit uses only samples that exist before the pulse is due: a baseline extrapolated from before the complex, the width measured on the rising side, and an asymmetric span that ends in time for the fit, the divider and D.
+     - Not built yet. Planned: R-sync tests at the largest and smallest D with broad and narrow complexes mixed, every real-time beat pulsed. Today ``signal_path_rsync_select_*`` show beats without a pulse (known failures).
+   * - 38
+     - Without the 20 ms average the timing signal's noise grows by about the square root of 21, and the largest raw sample of a sigma 40 ms complex moves by 4.5 ticks peak to peak at 10 uV, so the coarse tick, RR, window start and feature offsets scatter and a late noise maximum restarts confirmation.
+     - high
+     - The fiducial tick is picked and confirmed on a copy smoothed to the width of the complex, and the fit on the unsmoothed signal refines it by up to half its span. The jitter target applies to complexes with an R wave (QRS narrower than 120 ms), and broad complexes are pulsed and reported on their own against their computed bound.
+     - Not built yet. Planned: jitter records at 10 and 50 uV, 30 to 240 bpm and every filter setting, with broad complexes reported apart. Today ``qrs_apex_mix_*`` measure the spread (known failures).
+   * - 39
+     - A lead rails at about 144 mV for 60 ms and returns. Restoring only the high-pass drops the notch input by about 0.8 of full scale, which rings for about 330 ms at 50 Hz with a slope some 20 times a QRS upstroke, and gives a false beat when the lead joins.
+     - medium
+     - Every section of the lead's conditioning chain is restored to the steady state of its present input, timed to the decimator output, and the lead joins the detection energy only after its own slope energy has stayed at noise level for a set span.
+     - Not built yet. ``top_lead_off_window`` shows the fault (known failure). Planned: a unit test of the restore with the lead railed at each sign.
+   * - 40
+     - A 160 ms complex of the same amplitude as a narrow biphasic one carries about a tenth of its slope energy, and by the largest D it has reached only 0.06 to 0.16 of the learned signal level against a threshold at a quarter. A longer integrator cannot make up a deficit that grows with width.
+     - medium
+     - A second detection channel matched to broad complexes, with its own learned level and its decision time checked against D.
+     - Not built yet. ``qrs_energy_spread`` and ``qrs_pacer_weak_paced`` show the fault (known failures) and will cover the fix at the largest D and the 40 Hz setting.
