@@ -293,7 +293,7 @@ Register map
      - ``LEARN_TICKS``
      - RW
      - 2560
-     - [11:0] ticks of each QRS detector learning period, clamped to 512..4095
+     - [11:0] ticks of each QRS detector learning period, clamped to at least 674
    * - 0x0A0
      - ``PRE_FIDUCIAL``
      - RW
@@ -513,8 +513,8 @@ Requests that meet
      - no effect beyond the pending request, which takes the next beat record
    * - ``LEARN_TICKS`` write while the detector learns
      - the running learning period ends at the new length, or on the next learning tick when that many ticks have already passed
-   * - ``LEARN_TICKS`` write in the cycle the detector captures a tick
-     - the tick uses the old value, and the next tick uses the new one
+   * - ``LEARN_TICKS`` write and a detector tick
+     - the detector samples the register in the cycle of its tick strobe, 121 cycles after the timebase takes the tick's index. A write whose access phase comes before that cycle applies to that tick, and one whose access phase is in that cycle or later applies from the next tick
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
 

@@ -146,7 +146,7 @@ before use:
    * - ``pause_i``
      - P, clamped to 400..3000 (``PauseMin``, ``PauseMax``)
    * - ``learn_ticks_i``
-     - learning length, clamped to at least 512 (``LearnTicksMin``)
+     - learning length, clamped to at least 674 (``LearnTicksMin``)
    * - ``lead_enable_i``, ``polarity_mode_i``
      - used as they are
 
@@ -450,30 +450,34 @@ are defined below.
 Learning
 ^^^^^^^^
 
-A learning period lasts ``learn_ticks_i`` ticks (the ``LEARN_TICKS`` register,
-2,560 after reset, clamped to 512..4,095). One starts at reset, at
-``clear_i`` and at a pause expiry that restarts learning (see deadlines).
-Learning ticks are never eligible, and the detector only records ``smax``,
-the largest ``s[n]`` over them. The first 384 learning ticks
-(``LearnSettleTicks``) are left out of ``smax`` in every learning period.
-After a reset the decimator and conditioning filters start from zero state
-and ring for a few hundred ticks, and a maximum taken over that ringing can
-hold the threshold above every beat for many seconds at 30 bpm.
+A learning period normally lasts ``learn_ticks_i`` ticks (the
+``LEARN_TICKS`` register, 2,560 after reset). One starts at reset, at
+``clear_i`` and after a pause expiry that restarts learning (see deadlines).
+After a pause expiry at tick T, tick T is processed as a tick past learning
+and the first learning tick is T + 1. Learning ticks are never eligible, and
+the detector only records ``smax``, the largest ``s[n]`` over them. The first
+384 learning ticks (``LearnSettleTicks``) are left out of ``smax`` in every
+learning period. After a reset the decimator and conditioning filters start
+from zero state and ring for a few hundred ticks, and a maximum taken over
+that ringing can hold the threshold above every beat for many seconds at
+30 bpm.
 
-The settled ticks (``LEARN_TICKS - 384``) must hold at least one QRS complex
-and the rise of its smoothed energy, about 40 ticks after the R wave, or the
-levels are learned from a P or T wave alone and the next T wave can be
-detected. With the default of 2,560 the 2,176 settled ticks are longer than
-the RR interval at 30 bpm (2,000 ticks) plus that rise, so no knowledge of
-the rhythm is needed. You can shorten learning when the rhythm is known, for
-example to 1,536 ticks when every RR interval is below 1,100 ms. A learning
-period without a complex is not an error. The levels then come from the
-largest energy seen, the detector can take the next T wave, and the levels
-move towards the real complexes with the updates below.
+The settled ticks (``learn_ticks_i - 384``) must hold a whole QRS complex and
+the rise of its smoothed energy, about 40 ticks after the R wave, so set
+``LEARN_TICKS`` to at least 424 ticks plus the longest RR interval you
+expect. The default of 2,560 covers 30 bpm (2,000 ticks) and needs no
+knowledge of the rhythm, and 1,536 covers every RR interval below 1,100 ms.
+The clamp of 674 is this rule at 240 bpm. A shorter setting than the rule
+gives is not refused, but its levels can be learned from a P or T wave alone.
+The threshold is then low enough that T waves after real complexes can be
+reported as fiducials, with R-sync pulses, beat records and RR intervals of
+their own, and when the QRS energy is less than about seven times the T-wave
+energy this goes on for good. The learned polarity can lock onto the T wave
+in the same way.
 
-The learning count starts at 0 on the first learning tick. A learning tick is
-the last one when its count is at least ``learn_ticks_i - 1``, with
-``learn_ticks_i`` as captured with that tick. A value written during learning
+The learning count is 0 on the first learning tick. A learning tick is the
+last one when its count is at least ``learn_ticks_i - 1``, with
+``learn_ticks_i`` as sampled with that tick. A value written during learning
 therefore applies to the running period: a value at or below the ticks
 already counted ends learning on the next learning tick, and a larger value
 extends the period. A value written outside learning applies to the next
@@ -881,9 +885,9 @@ that edge, on a grid of 8,192 cycles per tick, minus the input apex, plus
 the 72,569 cycles from the modulator input to the detector's strobe.
 
 The testbench matches each annotation to the nearest fiducial within 100
-ticks and prints every miss and every false detection. Beats in the first
-2,600 ticks, and in the 2,600 ticks after a clear or reset, are not scored
-because the detector is learning. A fiducial is on the apex when it is
+ticks and prints every miss and every false detection. Beats in the learning
+period after a reset, a clear or a restart of learning, and in the 40 ticks
+after it, are not scored. A fiducial is on the apex when it is
 within one tick of the input apex. Every test also checks the cycle of each
 output change, strictly increasing fiducials, the watermark promise, the
 flags of search-back fiducials, a rising edge of ``rsync_o`` in the cycle
