@@ -206,6 +206,46 @@ ConfirmTicks = 222`` ticks after ``F``, so once a younger beat is allocated,
 an older beat can only receive its post-RR. The tracker asserts this, and it
 asserts that no allocation finds every slot full.
 
+Beats in flight
+---------------
+
+In the block at most two beats are in flight at a time, although the tracker
+has three slots. The third slot is margin. You will not see it used at the
+top level with any register setting, accepted model or AXI stall pattern.
+
+The reason is the spacing of fiducials against the life of a beat. Every
+static feature of a beat is final by ``S + 317``, which is at most
+``F + 221`` because ``P`` is at least 96. Its post-RR is resolved at the
+next allocation at the latest. Fiducials are at least 198 ticks apart
+(``RefractoryFloor``), at most one is taken per tick, and a real-time
+fiducial is taken at least 34 ticks after ``F`` (24 confirmation ticks and
+the 10-tick delay of the timing branch). A search-back fiducial is taken at
+least 362 ticks after the previous fiducial. The next allocation therefore
+comes at ``F + 232`` or later, and the one after it at ``F + 430`` or later
+and in a later tick than the next.
+
+A beat thus gets its last post in the work of tick ``W``, the later of
+``F + 221`` and the next allocation, and ``W`` comes before the allocation
+after next. The work starts 33 cycles after the tick strobe and ends within
+1,024 cycles, and the verdict is valid at most 256 cycles after the last
+post, so the beat is complete within 1,313 cycles of the strobe of ``W``
+and leaves in the next idle cycle. Beat records are never held back,
+because the record writer drops and counts a record it has no room for.
+The next tick comes 8,192 cycles after the strobe, so the beat has left
+before a third one can be allocated.
+
+At 240 ms RR, for example, a beat is alone in the tracker until the next
+beat is allocated at ``F + 274``. That work posts its post-RR, and it leaves
+in the same tick, 53 ticks after its last static feature. At the refractory
+floor of 198 ticks the margin is 11 ticks.
+
+Three slots are in use only where verdicts take longer than a tick or ticks
+come closer together than in the block. The tracker test ``tracker_rr240``
+(a stand-in tree engine with slow verdicts and ticks spaced by the length
+of the work) and the tree engine test ``tree_latency`` (an older beat's
+post-RR and a newer beat's catch-up features in one tick at the budget edge)
+cover that case.
+
 Reset and clear
 ---------------
 

@@ -113,6 +113,7 @@ package rbl_pkg;
   localparam int unsigned RefractoryFloor = 198;
   localparam int unsigned PauseMin = 400;
   localparam int unsigned PauseMax = 3000;
+  localparam int unsigned LearnTicksMin = 674;
   localparam int unsigned PreFiducialMin = 96;
   localparam int unsigned PreFiducialMax = 128;
 
@@ -389,6 +390,7 @@ package rbl_pkg;
     logic [11:0] pause;
     logic [NumLeads-1:0] lead_enable;
     logic [2*NumLeads-1:0] rsync_polarity;
+    logic [11:0] learn_ticks;
     logic [7:0] pre_fiducial;
     logic [31:0] model_address;
     logic model_load;

@@ -22,6 +22,7 @@ module rbl_qrs_detector
     input  logic      [           7:0] rsync_width_i,
     input  logic      [          11:0] refractory_i,
     input  logic      [          11:0] pause_i,
+    input  logic      [          11:0] learn_ticks_i,
     output logic                       fiducial_valid_o,
     output fiducial_t                  fiducial_o,
     output tick_t                      watermark_o,
@@ -34,8 +35,7 @@ module rbl_qrs_detector
   localparam int unsigned SmoothWidth = 38;
   localparam int unsigned PeakWidth = 27;
   localparam int unsigned LevelDeltaWidth = SmoothWidth + 1;
-  localparam int unsigned LearnTicks = 2560;
-  localparam int unsigned LearnWidth = $clog2(LearnTicks);
+  localparam int unsigned LearnWidth = 12;
   localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned SpanAfter = 63;
   localparam int unsigned AgeWidth = 7;
@@ -65,6 +65,7 @@ module rbl_qrs_detector
     logic [7:0] width;
     logic [11:0] refractory;
     logic [11:0] pause;
+    logic [LearnWidth-1:0] learn_ticks;
   } capture_t;
 
   capture_t capture_q;
@@ -124,6 +125,7 @@ module rbl_qrs_detector
   logic [7:0] width;
   logic [11:0] refractory;
   logic [11:0] pause;
+  logic [LearnWidth-1:0] learn_last;
 
   // Per-tick decisions
   short_t now;
@@ -269,6 +271,7 @@ module rbl_qrs_detector
       capture_d.width = rsync_width_i;
       capture_d.refractory = refractory_i;
       capture_d.pause = pause_i;
+      capture_d.learn_ticks = learn_ticks_i;
     end
     if (clear_i) begin
       capture_d = '0;
@@ -296,6 +299,11 @@ module rbl_qrs_detector
       pause = 12'(PauseMin);
     end else if (capture_q.pause > 12'(PauseMax)) begin
       pause = 12'(PauseMax);
+    end
+    if (capture_q.learn_ticks < LearnWidth'(LearnTicksMin)) begin
+      learn_last = LearnWidth'(LearnTicksMin - 1);
+    end else begin
+      learn_last = capture_q.learn_ticks - 1'b1;
     end
   end
 
@@ -468,7 +476,9 @@ module rbl_qrs_detector
   // Full tick values of the report and of a pause expiry, on the decimator time base
   assign report_full = capture_q.index - TickWidth'(short_t'(now - report_tick)) - timing_delay;
   assign pause_mark = capture_q.index - TickWidth'(short_t'(elapsed - ShortWidth'(pause))) - timing_delay;
-  assign learn_end = detect_q.learning && (detect_q.learn_count == LearnWidth'(LearnTicks - 1));
+
+  // End learning at the captured length, or at once when a smaller length was written mid-period
+  assign learn_end = detect_q.learning && (detect_q.learn_count >= learn_last);
 
   // Skip the filter start-up transient, which would hold the threshold above every beat
   assign learn_settled = detect_q.learn_count >= LearnWidth'(LearnSettleTicks);
@@ -637,6 +647,7 @@ module rbl_qrs_detector
   logic [SpacingWidth-1:0] spacing_q;
   logic seen_q;
   tick_t last_index_q;
+  logic [LearnWidth-1:0] learn_last_q;
 
   assign assert_off = !rst_ni || clear_i;
 
@@ -656,6 +667,17 @@ module rbl_qrs_detector
     end
   end
 
+  // Keep the last learning count that the previous tick allowed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      learn_last_q <= '1;
+    end else if (clear_i) begin
+      learn_last_q <= '1;
+    end else if (front_done) begin
+      learn_last_q <= learn_last;
+    end
+  end
+
   a_tick_spacing :
   assert property (@(posedge clk_i) disable iff (assert_off)
     tick_valid_i && seen_q |-> spacing_q >= SpacingWidth'(MinTickSpacing));
@@ -668,6 +690,14 @@ module rbl_qrs_detector
   assert property (@(posedge clk_i) disable iff (assert_off)
     front_done && !detect_q.learning |-> eligible_gap + short_t'(1 << (ShortWidth - 2))
                                   < short_t'(1 << (ShortWidth - 1)));
+
+  a_learn_count_no_wrap :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    front_done && detect_q.learning |-> detect_q.learn_count != '1);
+
+  a_learn_within_length :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    front_done && detect_q.learning |-> detect_q.learn_count <= learn_last_q);
 
   a_levels_ordered :
   assert property (@(posedge clk_i) disable iff (assert_off) threshold >= detect_q.noise_level);

@@ -186,6 +186,9 @@ module rbl_regs_access
       AddrRsyncPolarity: begin
         read_data[2*NumLeads-1:0] = reg2hw_i.rsync_polarity;
       end
+      AddrLearnTicks: begin
+        read_data[11:0] = reg2hw_i.learn_ticks;
+      end
       AddrPreFiducial: begin
         read_data[7:0] = reg2hw_i.pre_fiducial;
       end

@@ -27,6 +27,7 @@ module rbl_regs_config
   localparam logic [11:0] PauseReset = 12'd2000;
   localparam logic [NumLeads-1:0] LeadEnableReset = '1;
   localparam logic [7:0] PreFiducialReset = 8'(PreFiducialMin);
+  localparam logic [11:0] LearnTicksReset = 12'd2560;
   localparam logic [3:0] WriteBurstsReset = 4'(Cfg.WriteBursts);
 
   localparam logic [23:0] FlatThresholdReset = 24'h00_2000;
@@ -66,6 +67,7 @@ module rbl_regs_config
   logic [NumLeads-1:0] lead_enable_q;
   logic [2*NumLeads-1:0] rsync_polarity_q;
   logic [7:0] pre_fiducial_q;
+  logic [11:0] learn_ticks_q;
   logic [31:2] model_address_q;
   logic model_load_q;
   logic [WriteBurstsWidth-1:0] write_bursts_q;
@@ -105,6 +107,7 @@ module rbl_regs_config
       lead_enable_q <= LeadEnableReset;
       rsync_polarity_q <= '0;
       pre_fiducial_q <= PreFiducialReset;
+      learn_ticks_q <= LearnTicksReset;
       model_address_q <= '0;
       write_bursts_q <= WriteBurstsReset;
       pacer_enable_q <= PacerEnableDefault;
@@ -143,6 +146,9 @@ module rbl_regs_config
         end
         AddrLeadEnable: lead_enable_q <= write_data[NumLeads-1:0];
         AddrRsyncPolarity: rsync_polarity_q <= write_data[2*NumLeads-1:0];
+        AddrLearnTicks: begin
+          learn_ticks_q <= 12'(clamp(32'(write_data[11:0]), LearnTicksMin, 4095));
+        end
         AddrPreFiducial: begin
           pre_fiducial_q <= 8'(clamp(32'(write_data[7:0]), PreFiducialMin, PreFiducialMax));
         end
@@ -216,6 +222,7 @@ module rbl_regs_config
     config_o.pause = pause_q;
     config_o.lead_enable = lead_enable_q;
     config_o.rsync_polarity = rsync_polarity_q;
+    config_o.learn_ticks = learn_ticks_q;
     config_o.pre_fiducial = pre_fiducial_q;
     config_o.model_address = {model_address_q, 2'b00};
     config_o.model_load = model_load_q;
@@ -240,6 +247,9 @@ module rbl_regs_config
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (cond_commit_q |=> !cond_commit_q) and (model_load_q |=> !model_load_q)
     and (snippet_request_q |=> !snippet_request_q));
+
+  a_learn_ticks_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) learn_ticks_q >= 12'(LearnTicksMin));
 
   a_pulses_follow_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

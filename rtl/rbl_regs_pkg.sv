@@ -35,6 +35,7 @@ package rbl_regs_pkg;
   localparam addr_t AddrPause = 12'h08C;
   localparam addr_t AddrLeadEnable = 12'h090;
   localparam addr_t AddrRsyncPolarity = 12'h094;
+  localparam addr_t AddrLearnTicks = 12'h098;
   localparam addr_t AddrPreFiducial = 12'h0A0;
   localparam addr_t AddrModelAddr = 12'h0C0;
   localparam addr_t AddrModelLoad = 12'h0C4;

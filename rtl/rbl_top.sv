@@ -249,6 +249,7 @@ module rbl_top
       .rsync_width_i           (reg2hw.rsync_width),
       .refractory_i            (reg2hw.refractory),
       .pause_i                 (reg2hw.pause),
+      .learn_ticks_i           (reg2hw.learn_ticks),
       .fiducial_valid_o        (fiducial_valid),
       .fiducial_o              (fiducial),
       .watermark_o             (watermark),

@@ -31,6 +31,7 @@
 #define RBL_PAUSE                 0x08Cu
 #define RBL_LEAD_ENABLE           0x090u
 #define RBL_RSYNC_POLARITY        0x094u
+#define RBL_LEARN_TICKS           0x098u
 #define RBL_PRE_FIDUCIAL          0x0A0u
 #define RBL_MODEL_ADDR            0x0C0u
 #define RBL_MODEL_LOAD            0x0C4u
@@ -81,6 +82,7 @@
 #define RBL_PAUSE_RESET               2000u
 #define RBL_LEAD_ENABLE_RESET         0x7u
 #define RBL_RSYNC_POLARITY_RESET      0u
+#define RBL_LEARN_TICKS_RESET         2560u
 #define RBL_PRE_FIDUCIAL_RESET        96u
 #define RBL_WRITE_BURSTS_RESET        4u
 #define RBL_PACER_CTRL_RESET          1u
@@ -100,6 +102,7 @@
 #define RBL_REFRACTORY_MIN        198u
 #define RBL_PAUSE_MIN             400u
 #define RBL_PAUSE_MAX             3000u
+#define RBL_LEARN_TICKS_MIN       674u
 #define RBL_PRE_FIDUCIAL_MIN      96u
 #define RBL_PRE_FIDUCIAL_MAX      128u
 #define RBL_PACER_WIDTH_MIN_MIN   1u
@@ -161,6 +164,7 @@
 #define RBL_RSYNC_POLARITY_LEARNED    0u
 #define RBL_RSYNC_POLARITY_POSITIVE   1u
 #define RBL_RSYNC_POLARITY_NEGATIVE   2u
+#define RBL_LEARN_TICKS_MASK          0x00000FFFu
 #define RBL_PRE_FIDUCIAL_MASK         0x000000FFu
 
 /* QUALITY, lead k in bits [4k+3:4k] */

@@ -110,6 +110,7 @@ module tb_regs;
     add("PAUSE", 12'h08C, AccessRw, 2000, 32'hFFF, 400, 3000);
     add("LEAD_ENABLE", 12'h090, AccessRw, 7, 32'h7);
     add("RSYNC_POLARITY", 12'h094, AccessRw, 0, 32'h3F);
+    add("LEARN_TICKS", 12'h098, AccessRw, 2560, 32'hFFF, 674);
     add("PRE_FIDUCIAL", 12'h0A0, AccessRw, 96, 32'hFF, 96, 128);
     add("MODEL_ADDR", 12'h0C0, AccessRw, 0, 32'hFFFF_FFFC);
     add("MODEL_LOAD", 12'h0C4, AccessWo, 0, 32'h0);
@@ -289,6 +290,7 @@ module tb_regs;
     end
     check("reg2hw.rsync_delay", reg2hw.rsync_delay, RsyncDelayMin);
     check("reg2hw.pause", reg2hw.pause, 2000);
+    check("reg2hw.learn_ticks", reg2hw.learn_ticks, 2560);
     check("reg2hw.write_bursts", reg2hw.write_bursts, DefaultCfg.WriteBursts);
     check("reg2hw.lead_enable", reg2hw.lead_enable, 3'h7);
     check("reg2hw.cond_select", reg2hw.cond_select, 7'h01);
@@ -335,6 +337,7 @@ module tb_regs;
     check("reg2hw.refractory", reg2hw.refractory, expected[find(12'h088)]);
     check("reg2hw.pause", reg2hw.pause, expected[find(12'h08C)]);
     check("reg2hw.pre_fiducial", reg2hw.pre_fiducial, expected[find(12'h0A0)]);
+    check("reg2hw.learn_ticks", reg2hw.learn_ticks, expected[find(12'h098)]);
     check("reg2hw.model_address", reg2hw.model_address, expected[find(12'h0C0)]);
     check("reg2hw.write_bursts", reg2hw.write_bursts, expected[find(12'h160)]);
     check("reg2hw.flat_threshold", reg2hw.flat_threshold, expected[find(12'h068)]);
@@ -510,6 +513,59 @@ module tb_regs;
       expect_read($sformatf("RING_SIZE%0d", ring), 32'd5);
       check("reg2hw.ring_size", reg2hw.ring_size[ring], 5);
     end
+  endtask
+
+  // Learning length, its clamp at both ends and a refused partial write
+  task automatic test_learn_ticks();
+    reg_info_t info;
+    logic [31:0] cases[$];
+    info = map[find(offset_of("LEARN_TICKS"))];
+    $display("check LEARN_TICKS reset value");
+    expect_read("LEARN_TICKS", 32'd2560);
+    check("reg2hw.learn_ticks after reset", reg2hw.learn_ticks, 2560);
+
+    // Write both sides of each clamp end and bits above the field
+    $display("write LEARN_TICKS around the floor of %0d and the field top", info.low);
+    cases = '{
+        32'd1536,
+        32'd0,
+        32'd1,
+        32'd512,
+        32'd673,
+        32'd674,
+        32'd675,
+        32'd4094,
+        32'd4095,
+        32'd4096,
+        32'hFFFF_F1FF,
+        32'h0000_F800,
+        32'd2560
+    };
+    foreach (cases[index]) begin
+      logic [31:0] expected;
+      expected = cases[index] & info.mask;
+      if (expected < info.low) expected = info.low;
+      apb_write(info.offset, cases[index]);
+      expect_read("LEARN_TICKS", expected);
+      check($sformatf("reg2hw.learn_ticks after a write of 0x%08h", cases[index]),
+            reg2hw.learn_ticks, expected);
+    end
+
+    // Refuse every strobe other than 4'hF and keep the value
+    $display("write LEARN_TICKS with the 15 partial strobes");
+    apb_write(info.offset, 32'd1024);
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      apb_write(info.offset, 32'd3000, 1'b1, 4'(strobe));
+      expect_read("LEARN_TICKS", 32'd1024);
+      check($sformatf("reg2hw.learn_ticks after a write with strobe 0x%0h", strobe),
+            reg2hw.learn_ticks, 1024);
+    end
+
+    // Return to the reset value on reset
+    $display("reset and read LEARN_TICKS again");
+    reset_dut();
+    expect_read("LEARN_TICKS", 32'd2560);
+    check("reg2hw.learn_ticks after a second reset", reg2hw.learn_ticks, 2560);
   endtask
 
   // Let registered pulses reach the counters
@@ -857,6 +913,14 @@ module tb_regs;
       end
     end
     $fwrite(file, "_Static_assert(RBL_ID_VALUE == 0x%08hu, \"ID\");\n", map[0].reset);
+    begin
+      reg_info_t info;
+      info = map[find(offset_of("LEARN_TICKS"))];
+      $fwrite(file, "_Static_assert(RBL_LEARN_TICKS_MIN == %0du, \"LEARN_TICKS min\");\n",
+              info.low);
+      $fwrite(file, "_Static_assert(RBL_LEARN_TICKS_MASK == 0x%08hu, \"LEARN_TICKS mask\");\n",
+              info.mask);
+    end
     foreach (map[index]) begin
       if (map[index].access == AccessRw && map[index].reset != 0) begin
         $fwrite(file, "_Static_assert(RBL_%s_RESET == 0x%08hu, \"%s reset\");\n", map[index].name,
@@ -886,6 +950,7 @@ module tb_regs;
       "irq": test_irq();
       "reset_mid_access": test_reset_mid_access();
       "soft_reset": test_soft_reset();
+      "learn_ticks": test_learn_ticks();
       "header": write_header_check();
       "all": begin
         test_reset_values();
@@ -897,6 +962,7 @@ module tb_regs;
         test_irq();
         test_reset_mid_access();
         test_soft_reset();
+        test_learn_ticks();
       end
       default: begin
         errors++;

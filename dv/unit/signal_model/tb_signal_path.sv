@@ -43,6 +43,7 @@ module tb_signal_path;
   logic [7:0] rsync_width = 8'd10;
   logic [11:0] refractory = 12'd200;
   logic [11:0] pause = 12'd2000;
+  logic [11:0] learn_ticks = 12'd2560;
   logic pacer_enable = PacerEnableDefault;
   logic [15:0] pacer_slope = PacerSlopeDefault;
   logic [7:0] pacer_width_min = PacerWidthMinDefault;
@@ -183,6 +184,7 @@ module tb_signal_path;
     .rsync_width_i           (rsync_width),
     .refractory_i            (refractory),
     .pause_i                 (pause),
+    .learn_ticks_i           (learn_ticks),
     .fiducial_valid_o        (fiducial_valid),
     .fiducial_o              (fiducial),
     .watermark_o             (watermark),
