@@ -308,6 +308,8 @@ is aborted: once its last outstanding beat has arrived it ends with reason 12
 ``clear_i`` returns the loader to idle and keeps the accepted banks, so the
 active model, its bank and version survive. A load still waiting or running is
 rejected with reason 12 and a pending bank is cleared (it is no longer valid).
+An allocation in the cycle of ``clear_i`` makes no swap, because the clear
+drops the pending bank in that cycle.
 The AXI address and outstanding-burst count are not cleared, so a burst cut by
 a clear without a drain is still completed and its data dropped. ``rst_ni``
 resets everything, including the banks' valid bits and the active bank.

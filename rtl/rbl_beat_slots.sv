@@ -236,6 +236,43 @@ module rbl_beat_slots
       occupied_o
   )));
 
+  logic order_wrong;
+
+  // Find an age queue entry that repeats or names a free slot
+  always_comb begin
+    order_wrong = 1'b0;
+    for (int p = 0; p < Slots; p++) begin
+      if (p < int'(count_q)) begin
+        if (!slot_q[order_q[p]].occupied) begin
+          order_wrong = 1'b1;
+        end
+        for (int q = p + 1; q < Slots; q++) begin
+          if ((q < int'(count_q)) && (order_q[p] == order_q[q])) begin
+            order_wrong = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_order_holds_occupied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !order_wrong);
+
+  a_alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    alloc_i |-> free_found_o && !slot_q[free_slot_o].occupied);
+
+  // An allocation in a release cycle would be left out of the age queue
+  a_alloc_not_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_i |-> !release_o);
+
+  a_release_frees_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) release_o |=> !slot_q[$past(
+      release_slot_o
+  )].occupied);
+
+  cp_three_slots :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == Slots);
 `endif
 
 endmodule

@@ -76,6 +76,24 @@ module rbl_fifo #(
   a_input_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i));
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(count_q) < Depth);
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+
+  a_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    1'b1 |=> 32'(count_q) == 32'($past(count_q)) + 32'($past(push)) - 32'($past(pop)));
+
+  // The pointers stay exactly count entries apart, so entries leave in the order they came
+  a_pointer_distance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(write_pointer_q) + Depth - 32'(read_pointer_q)) % Depth == 32'(count_q) % Depth);
+
+  cp_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == Depth);
 `endif
 
 endmodule

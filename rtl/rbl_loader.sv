@@ -588,6 +588,51 @@ module rbl_loader
 
   a_request_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && in_node |-> 32'(left) >= 1);
+
+  a_write_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_write_o || tree_write_o || (node_write_o != '0) |-> (state_q == LoadRun) && !failed_q);
+
+  a_claim_idle_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> !target_busy_i && quiet_o);
+
+  cp_reject_read_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadReadError);
+
+  cp_reject_bad_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadBadHeader);
+
+  cp_reject_bad_counts :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadBadCounts);
+
+  cp_reject_bad_descriptor :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    finish && finish_reason == LoadBadDescriptor);
+
+  cp_reject_bad_tree_table :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    finish && finish_reason == LoadBadTreeTable);
+
+  cp_reject_bad_child :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadBadChild);
+
+  cp_reject_too_deep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadTooDeep);
+
+  cp_reject_bad_feature :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadBadFeature);
+
+  cp_reject_unclosed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadUnclosed);
+
+  cp_reject_bad_crc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadBadCrc);
+
+  cp_reject_over_budget :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadOverBudget);
+
+  cp_reject_aborted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && finish_reason == LoadAborted);
 `endif
 
 endmodule

@@ -112,8 +112,9 @@ module rbl_model_store
   logic [Lanes-1:0] read_bank_q;
   logic [Lanes-1:0] read_extra_q;
 
-  // Swap on an allocation while a bank is pending and the loader is idle
-  assign swap = alloc_i && pending_q && !loader_busy;
+  // Swap on an allocation while a bank is pending and the loader is idle. A clear in the same
+  // cycle drops the pending bank, so it must also block the swap.
+  assign swap = alloc_i && pending_q && !loader_busy && !clear_i;
   assign alloc_bank_o = swap ? !active_q : active_q;
   assign alloc_model_valid_o = swap || valid_q;
 
@@ -373,6 +374,24 @@ module rbl_model_store
   a_pending_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_q |-> bank_valid_q[!active_q] && !loader_busy);
+
+  // The loader writes only a bank that is idle, inactive and not pending
+  a_write_idle_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_write || tree_write || (node_write != '0)
+    |-> !bank_busy_i[target_q] && (target_q != active_q) && !pending_q);
+
+  a_active_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> bank_valid_q[active_q]);
+
+  a_alloc_valid_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i && alloc_model_valid_o |-> bank_valid_q[alloc_bank_o]);
+
+  a_busy_bank_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ($past(
+      bank_busy_i & bank_valid_q
+  ) & ~bank_valid_q) == '0);
 `endif
 
 endmodule

@@ -414,6 +414,17 @@ module rbl_record_issue
   a_snippet_not_started_in_discard :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snippet_q.discard |-> !snippet_q.started && !aw_load_snippet);
+
+  // A snippet leaves the writer whole: every word taken, and every word addressed unless discarded
+  a_snippet_released_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snippet_q.held && !snippet_d.held && !clear_i
+    |-> (32'(snippet_q.w_words) + 1 == SnippetRecordWords)
+        && (snippet_q.discard || (32'(snippet_q.aw_words) == SnippetRecordWords)));
+
+  a_record_released_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_record_done |-> record_q.aw_words == record_q.total);
 `endif
 
 endmodule

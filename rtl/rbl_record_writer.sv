@@ -319,6 +319,124 @@ module rbl_record_writer
   a_read_channel_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !axi_req_o.ar_valid && !axi_req_o.r_ready);
+
+  // W beats owed for accepted addresses and responses owed for them
+  localparam int unsigned BalanceWidth = 8;
+
+  logic signed [BalanceWidth-1:0] w_owed_q;
+  logic signed [BalanceWidth-1:0] b_owed_q;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+
+  assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
+  assign w_fire  = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign b_fire  = axi_rsp_i.b_valid && axi_req_o.b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_owed_q <= '0;
+      b_owed_q <= '0;
+    end else begin
+      w_owed_q <= w_owed_q + BalanceWidth'(aw_fire ? 32'(axi_req_o.aw.len) + 1 : 0)
+                - BalanceWidth'(w_fire);
+      b_owed_q <= b_owed_q + BalanceWidth'(aw_fire) - BalanceWidth'(b_fire);
+    end
+  end
+
+  a_drained_nothing_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drained_o |-> (w_owed_q == '0) && (b_owed_q == '0));
+
+  a_w_within_one_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_owed_q >= -16);
+
+  // Records produced that are neither published nor dropped, against what the rings hold
+  logic signed [NumRings-1:0][BalanceWidth-1:0] open_q;
+  logic signed [NumRings-1:0][BalanceWidth-1:0] held;
+  logic signed [NumRings-1:0][BalanceWidth-1:0] published_later;
+  logic [NumRings-1:0] open_known_q;
+  logic [NumRings-1:0] open_wrong;
+  logic [NumRings-1:0][31:0] drop_increment;
+  logic [NumRings-1:0] publish;
+  logic [NumRings-1:0] enable_rise;
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_held
+    logic signed [BalanceWidth-1:0] pending;
+    index_t head;
+    index_t completed;
+    logic signed [BalanceWidth-1:0] queued;
+
+    assign drop_increment[ring] = g_ring[ring].u_ring_state.drop_increment;
+    assign publish[ring] = g_ring[ring].u_ring_state.publish;
+    assign enable_rise[ring] = g_ring[ring].u_ring_state.enable_rise;
+    assign head = g_ring[ring].u_ring_state.head_q;
+    assign completed = g_ring[ring].u_ring_state.complete_q;
+    assign pending = BalanceWidth'((completed >= head) ? completed - head
+                                                       : completed + ring_size_i[ring] - head);
+
+    if (ring == RingBeats) begin : g_beats
+      assign queued = BalanceWidth'(u_stage.beat_count)
+                    - BalanceWidth'(u_issue.record_q.valid && (32'(record_ring) == RingBeats));
+    end else if (ring == RingEvents) begin : g_events
+      assign queued = BalanceWidth'(u_stage.event_count)
+                    - BalanceWidth'(u_issue.record_q.valid && (32'(record_ring) == RingEvents));
+    end else begin : g_snippets
+      assign queued = BalanceWidth'(snippet_held && !snippet_dropping
+                                    && !u_issue.snippet_q.started);
+    end
+
+    assign held[ring] = queued + BalanceWidth'(g_ring[ring].u_ring_state.inflight_q) + pending;
+    assign published_later[ring] = enable_rise[ring] ? '0 : pending - BalanceWidth'(publish[ring]);
+    assign open_wrong[ring] = open_known_q[ring] && (open_q[ring] != held[ring]);
+  end
+
+  // A re-enable abandons the records in flight unpublished, so stop comparing until the next
+  // clear, which leaves only completed records behind the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      open_known_q <= '1;
+    end else begin
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (clear_i) begin
+          open_q[ring] <= published_later[ring];
+          open_known_q[ring] <= 1'b1;
+        end else begin
+          open_q[ring] <= open_q[ring] + BalanceWidth'(arrival[ring])
+                        - BalanceWidth'(drop_increment[ring]) - BalanceWidth'(publish[ring]);
+          if (enable_rise[ring] && (open_q[ring] != '0)) begin
+            open_known_q[ring] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_records_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_wrong == '0);
+
+  a_snippet_admitted_or_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snippet_valid_i |-> accept[RingSnippets] != (drop_increment[RingSnippets] != '0));
+
+  cp_beat_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop[RingBeats]);
+
+  cp_event_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop[RingEvents]);
+
+  cp_snippet_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop[RingSnippets]);
+
+  cp_beat_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error[RingBeats]);
+
+  cp_event_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error[RingEvents]);
+
+  cp_snippet_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error[RingSnippets]);
 `endif
 
 endmodule

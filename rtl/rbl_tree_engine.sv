@@ -509,6 +509,85 @@ module rbl_tree_engine
   a_lanes_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     &pick_valid |-> (pick_slot[0] != pick_slot[1]) || (pick_tree[0] != pick_tree[1]));
+
+  logic queue_repeat;
+  logic [Lanes-1:0] lane_work;
+  logic [Lanes-1:0] lane_passed_older;
+
+  // Find repeated slots in the age queue and lanes that skip or idle past ready work
+  always_comb begin
+    queue_repeat = 1'b0;
+    for (int p = 0; p < Slots; p++) begin
+      for (int q = p + 1; q < Slots; q++) begin
+        if ((q < int'(queue_q.count)) && (queue_q.order[p] == queue_q.order[q])) begin
+          queue_repeat = 1'b1;
+        end
+      end
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic older;
+      lane_work[lane] = 1'b0;
+      lane_passed_older[lane] = 1'b0;
+      older = 1'b1;
+      for (int p = 0; p < Slots; p++) begin
+        trees_t mask;
+        mask = ready_q[queue_q.order[p]] & ((lane == 0) ? ~lane_q[queue_q.order[p]]
+                                                        : lane_q[queue_q.order[p]]);
+        if (p < int'(queue_q.count)) begin
+          if (mask != '0) begin
+            lane_work[lane] = 1'b1;
+            if (older && (pick_slot[lane] != queue_q.order[p])) begin
+              lane_passed_older[lane] = 1'b1;
+            end
+            older = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_queue_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_repeat);
+
+  // Verdicts leave in allocation order, one per retired slot
+  a_verdict_follows_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    retire |-> ##2 verdict_valid_o && (verdict_o.slot == $past(
+      head_slot, 2
+  )));
+
+  a_verdict_from_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) verdict_valid_o |-> $past(
+      retire, 2
+  ));
+
+  a_retire_frees_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) retire |=> !active_q[$past(
+      head_slot
+  )] && (32'(queue_q.count) == 32'($past(
+      queue_q.count
+  )) - 1 + 32'($past(
+      alloc_valid_i
+  ))));
+
+  // A lane never idles or passes the oldest slot while a tree of the lane is ready
+  a_lane_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid == lane_work);
+
+  a_lane_oldest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_passed_older == '0);
+
+  a_head_retires_when_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (queue_q.count != '0) && all_done[head_slot] |-> retire);
+
+  cp_walk_post_lane0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    eval_valid_q[0] && !eval_is_leaf[0] && eval_bypass[0]);
+
+  cp_walk_post_lane1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    eval_valid_q[1] && !eval_is_leaf[1] && eval_bypass[1]);
 `endif
 
 endmodule

@@ -134,6 +134,17 @@ module rbl_tree_verdict
   a_no_model_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     verdict_valid_o && verdict_o.no_model |-> verdict_o.version == '0);
+
+  a_fixed_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    in_valid_i |-> ##2 verdict_valid_o && (verdict_o.slot == $past(
+      in_slot_i, 2
+  )));
+
+  a_no_spurious_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) verdict_valid_o |-> $past(
+      in_valid_i, 2
+  ));
 `endif
 
 endmodule
