@@ -7,6 +7,25 @@ PYTHON ?= python3
 
 VERILATOR ?= verilator
 
+# Line, branch and cover point counts in every testbench build, so one build and one test run serve
+# both make test and make coverage
+COVERAGE ?= 1
+COVERAGE_FLAGS = $(if $(and $(filter 1,$(COVERAGE)),$(filter-out $(UNCOUNTED_BENCHES),$(1))),--coverage-line --coverage-user)
+
+# Instrumentation slows the signal path bench by 43 %, and its four units have benches of their own
+# and run in the top-level bench, so it builds without
+UNCOUNTED_BENCHES = tb_signal_path
+
+# Share compiled objects between benches, runs and mutant copies where ccache is installed
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE = ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
+# CI lists, and the long statistical records that only make regress runs
+TEST_LISTS = $(wildcard dv/lists/*.txt)
+REGRESS_LISTS = $(wildcard dv/lists/regress/*.txt)
+
 # Verilator -O3, --x-assign fast and C++ -O3 each gained 2 % or less on the top-level bench, and
 # --threads 2 ran it three times slower, so the flags below stay
 VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -16,14 +35,18 @@ VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # take a second or less build about four times faster without optimisation
 FAST_BENCHES = tb_top tb_signal_path
 QUICK_BENCHES = tb_regs tb_tree_engine tb_axi_memory
-TB_CFLAGS = -CFLAGS $(if $(filter $(FAST_BENCHES),$(1)),-O2,$(if $(filter $(QUICK_BENCHES),$(1)),-O0,-O1))
+
+# The level goes to the model's own files only, so the Verilator runtime compiles alike in every bench
+# and ccache serves it after the first
+TB_OPT = $(if $(filter $(FAST_BENCHES),$(1)),-O2,$(if $(filter $(QUICK_BENCHES),$(1)),-O0,-O1))
+TB_CFLAGS = -MAKEFLAGS OPT_FAST=$(call TB_OPT,$(1)) -MAKEFLAGS OPT_SLOW=$(call TB_OPT,$(1)) -MAKEFLAGS OPT_GLOBAL=-O2
 
 TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
 
 # The top-level testbench takes the whole design, a unit testbench lists its own RTL
 TB_RTL = $(if $(filter tb_top,$(1)),-f rtl/rbl_sim.f,-f rtl/rbl_common.f rtl/models/fakeram7_2048x39.sv)
 
-.PHONY: all lint test elab mutants synth clean tb sim
+.PHONY: all lint test regress coverage elab formal mutants synth clean tb sim
 
 all: lint test elab
 
@@ -33,28 +56,45 @@ lint:
 
 # The frontend ties an undriven net to an x constant at module level, so look for those
 elab:
-	@mkdir -p build
+	@mkdir -p build $(BUILD)
 	yosys -q -s syn/elab.ys -l $(BUILD)/elab.log
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" build/elab.il; then \
 	  echo "elab: undriven nets above"; exit 1; fi
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
-	BUILD=$(BUILD) SEED=$(SEED) PYTHON=$(PYTHON) bash scripts/run_tests.sh
+	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) COVERAGE=$(COVERAGE) PYTHON=$(PYTHON) \
+	  bash scripts/run_tests.sh $(TEST_LISTS)
+
+# Long statistical records, outside CI
+regress:
+	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) COVERAGE=$(COVERAGE) PYTHON=$(PYTHON) \
+	  bash scripts/run_tests.sh $(REGRESS_LISTS)
+
+# Report the coverage of the last make test, running it first if it left no coverage data
+coverage:
+	@if [ ! -f $(BUILD)/coverage_run ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 || echo "coverage: make test failed, reporting its coverage"; fi
+	$(PYTHON) scripts/coverage_report.py $(BUILD) $(TEST_LISTS) --uncounted $(UNCOUNTED_BENCHES)
 
 # Build one testbench: make tb TB=tb_regs
 tb:
 	@mkdir -p $(BUILD)/$(TB)
-	$(VERILATOR) $(VERILATOR_FLAGS) $(call TB_CFLAGS,$(TB)) $(call TB_RTL,$(TB)) -f $(call TB_FLIST,$(TB)) \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(call COVERAGE_FLAGS,$(TB)) $(call TB_CFLAGS,$(TB)) $(call TB_RTL,$(TB)) -f $(call TB_FLIST,$(TB)) \
 	  --top-module $(TB) -Mdir $(BUILD)/$(TB) -o V$(TB) > $(BUILD)/$(TB)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$(TB)/build.log; exit 1)
 
 # Run one testbench: make sim TB=tb_regs ARGS=+test=basic
 sim: tb
-	$(BUILD)/$(TB)/V$(TB) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS)
+	$(BUILD)/$(TB)/V$(TB) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/$(TB)/coverage.dat $(ARGS)
+
+# Prove the formal properties at small sizes
+formal:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash formal/run.sh
 
 mutants:
-	BUILD=$(BUILD) bash scripts/mutants.sh run
+	BUILD=$(BUILD) JOBS=$(JOBS) COVERAGE=$(COVERAGE) bash scripts/mutants.sh run
 
 # Synthesize the whole design and time it at the slow corner, outside CI
 synth:

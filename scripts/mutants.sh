@@ -70,10 +70,10 @@ draw() {
              | shuf --random-source=<(yes "$seed"))
 }
 
-# Apply one row to a copy and run its test; print the outcome
+# Apply one row to a copy, build the test's bench there and run the test; print the outcome
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local copy="$build/mutants/$id" found
+  local copy="$build/mutants/$id" found result=missing limit=900 cpu start=$EPOCHSECONDS
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv scripts Makefile "$copy/"
@@ -85,19 +85,39 @@ run_one() {
     text == ENVIRON["OLD"] { d = NR - n; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
     END { print best }' "$file")
   if [[ -z "$found" ]]; then
-    echo "$id line-gone"
+    echo "$id line-gone $test"
     return
   fi
   NEW="$new" awk -v n="$found" \
     'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$file" > "$copy/$file"
+
+  # A test that fails on the product proves nothing about a mutant
+  if grep -qx "$test" dv/known_failures.txt 2> /dev/null; then
+    echo "$id known-failure-test $test"
+    return
+  fi
   grep -h "^$test[[:space:]]*|" dv/lists/*.txt > "$copy/mutant.txt"
-  if (cd "$copy" && BUILD=build bash scripts/run_tests.sh mutant.txt > run.log 2>&1); then
-    echo "$id survived"
-  elif grep -q "^build of" "$copy/run.log"; then
-    echo "$id build-error"
-  else
-    echo "$id killed"
+  if [[ ! -s "$copy/mutant.txt" ]]; then
+    echo "$id no-test $test"
+    return
+  fi
+
+  # Allow five times the test's CPU time in the product run, and at least five minutes
+  if [[ -s "$build/times/$test" ]]; then
+    cpu=$(< "$build/times/$test")
+    limit=$(( 5 * cpu > 300 ? 5 * cpu : 300 ))
+  fi
+  (cd "$copy" && BUILD=build JOBS=1 TIMEOUT=$limit bash scripts/run_tests.sh mutant.txt > run.log 2>&1)
+  [[ -f "$copy/build/results/$test" ]] && read -r result < "$copy/build/results/$test"
+  case $result in
+    PASS) echo "$id survived $test $((EPOCHSECONDS - start)) s" ;;
+    FAIL) echo "$id killed $test $((EPOCHSECONDS - start)) s" ;;
+    TIMEOUT) echo "$id timeout $test after $limit s" ;;
+    *) echo "$id build-error $test" ;;
+  esac
+  if [[ -z "${KEEP:-}" ]]; then
+    rm -rf "$copy/build/"*/*.o "$copy/build/"*/*.a
   fi
 }
 
@@ -110,21 +130,26 @@ case ${1:-} in
     mkdir -p "$build"
     export -f run_one
     export build
+    CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build")/ccache}
+    export CCACHE_DIR
+    rows=$(grep -vc '^#' "$table")
+    echo "running $rows mutants, ${JOBS:-4} at a time"
     grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
       printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-    done | xargs -0 -n 6 -P "${JOBS:-4}" bash -c 'run_one "$@"' _ | sort | tee "$build/mutants.txt"
-    killed=$(grep -c ' killed$' "$build/mutants.txt")
+    done | xargs -0 -n 6 -P "${JOBS:-4}" bash -c 'run_one "$@"' _ | tee "$build/mutants.log"
+    sort "$build/mutants.log" > "$build/mutants.txt"
+    killed=$(grep -c ' killed ' "$build/mutants.txt")
     waived=0
     survived=""
-    for id in $(grep -v ' killed$' "$build/mutants.txt" | cut -d' ' -f1); do
+    for id in $(grep -v ' killed ' "$build/mutants.txt" | cut -d' ' -f1); do
       if grep -v '^#' "$table" | awk -F'\t' -v id="$id" '$1 == id && $8 != ""' | grep -q .; then
         waived=$((waived + 1))
       else
         survived="$survived $id"
       fi
     done
-    echo "mutants killed: $killed, waived: $waived, not killed:${survived:- none}"
-    [[ -z "$survived" && $waived -le 2 ]]
+    echo "mutants killed: $killed of $rows, waived: $waived, not killed:${survived:- none}"
+    [[ -z "$survived" && $waived -le 2 && $(wc -l < "$build/mutants.txt") -eq $rows ]]
     ;;
   *)
     echo "usage: mutants.sh draw SEED TEST CONTROL DATA FILE... | run"

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
-# Build each testbench once, run the listed tests in parallel and count the results
+# Test runner
 set -u
-lists=("${@:-dv/lists/*.txt}")
+lists=("$@")
+(( ${#lists[@]} > 0 )) || lists=(dv/lists/*.txt)
 build=${BUILD:-build}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
+coverage=${COVERAGE:-0}
+limit=${TIMEOUT:-1800}
 known=dv/known_failures.txt
-mkdir -p "$build/logs" "$build/results" "$build/times"
+mkdir -p "$build/logs" "$build/results" "$build/times" "$build/cpu"
 
 # Strip blanks from both ends of a value into the named variable, without a subprocess, because
 # process starts are slow on a loaded machine
@@ -17,53 +20,88 @@ trim() {
   trimmed=${trimmed%"${trimmed##*[![:space:]]}"}
 }
 
-# Run one test and leave PASS or FAIL in its result file
+# Add user and system seconds from a TIMEFORMAT='%U %S' file
+cpu_seconds() {
+  awk '{ total += $1 + $2 } END { printf "%.0f", total }' "$1" 2> /dev/null || echo 0
+}
+
+# Run one test and leave PASS, FAIL or TIMEOUT in its result file
 run_one() {
   local name=$1 bench=$2 args=$3 check=$4
-  local log="$build/logs/$name.log" outdir="$build/out/$name" start result=FAIL
+  local log="$build/logs/$name.log" outdir="$build/out/$name" start result=FAIL status cpu
+  local coverage_args=()
+  rm -rf "$outdir"
   mkdir -p "$outdir"
+  (( coverage )) && coverage_args=(+verilator+coverage+file+"$outdir/coverage.dat")
   start=$EPOCHSECONDS
   echo "run   $name"
-  if [[ -x "$build/$bench/V$bench" ]] \
-     && timeout 1800 "$build/$bench/V$bench" +verilator+seed+"$seed" \
-          +verilator+rand+reset+2 +outdir="$outdir" $args > "$log" 2>&1 \
-     && grep -q "TEST PASSED" "$log" && ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
-    result=PASS
-    if [[ -n "$check" ]] && ! (export OUTDIR="$outdir"; eval "$check") >> "$log" 2>&1; then
-      result=FAIL
+  if [[ -x "$build/$bench/V$bench" ]]; then
+    # Time the simulator alone; the shell keyword needs no package
+    TIMEFORMAT='%U %S'
+    { time timeout "$limit" "$build/$bench/V$bench" +verilator+seed+"$seed" \
+        +verilator+rand+reset+2 "${coverage_args[@]}" \
+        +outdir="$outdir" $args > "$log" 2>&1; } 2> "$build/cpu/$name"
+    status=$?
+    if (( status == 124 )); then
+      result=TIMEOUT
+      echo "wall-clock limit of $limit s reached" >> "$log"
+    elif (( status == 0 )) && grep -q "TEST PASSED" "$log" \
+         && ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
+      result=PASS
+      if [[ -n "$check" ]] && ! (export OUTDIR="$outdir"; eval "$check") >> "$log" 2>&1; then
+        result=FAIL
+      fi
     fi
+  else
+    result=NOBUILD
+    echo "no binary for $bench" > "$log"
   fi
+  cpu=$(cpu_seconds "$build/cpu/$name")
   echo "$result" > "$build/results/$name"
-  echo "$((EPOCHSECONDS - start))" > "$build/times/$name"
-  echo "done  $name $result $((EPOCHSECONDS - start)) s"
+  echo "$cpu" > "$build/times/$name"
+  echo "done  $name $result $((EPOCHSECONDS - start)) s, cpu $cpu s"
 }
 
 # Build one testbench, leaving no binary if the build fails
 build_one() {
-  local bench=$1
+  local bench=$1 start=$EPOCHSECONDS
   echo "build $bench"
-  if ! make -s BUILD="$build" JOBS=2 tb TB="$bench" > "$build/logs/build_$bench.log" 2>&1; then
+  TIMEFORMAT='%U %S'
+  { time make -s BUILD="$build" JOBS=2 COVERAGE="$coverage" tb TB="$bench" \
+      > "$build/logs/build_$bench.log" 2>&1; } 2> "$build/cpu/build_$bench"
+  if (( $? != 0 )); then
     echo "build of $bench failed"
     tail -20 "$build/logs/build_$bench.log"
     rm -f "$build/$bench/V$bench"
   fi
+  echo "built $bench $((EPOCHSECONDS - start)) s, cpu $(cpu_seconds "$build/cpu/build_$bench") s"
 }
 
 # Read the lists
 names=()
-declare -A bench_of args_of check_of benches
+declare -A bench_of args_of check_of
+for list in "${lists[@]}"; do
+  if [[ ! -f $list ]]; then
+    echo "missing list $list"
+    exit 1
+  fi
+done
 while IFS='|' read -r name bench args check; do
   trim name "$name"
   [[ -z "$name" || "$name" == \#* ]] && continue
+  if [[ -n "${bench_of[$name]:-}" ]]; then
+    echo "test $name is listed twice"
+    exit 1
+  fi
   names+=("$name")
   trim "bench_of[$name]" "$bench"
   trim "args_of[$name]" "$args"
   trim "check_of[$name]" "${check:-}"
-  benches[${bench_of[$name]}]=1
-done < <(cat ${lists[@]})
+done < <(cat "${lists[@]}")
+echo "${#names[@]} tests from ${#lists[@]} lists, $jobs jobs"
 
-# Guess a test's length in seconds from its last run in this folder, else from its testbench and
-# simulated seconds. The whole-path testbenches run for minutes and the unit tests for seconds.
+# Guess a test's CPU seconds from its last run in this folder, else from its testbench and
+# simulated seconds
 estimate() {
   local name=$1 bench=$2 args=$3 seconds=
   if [[ -s "$build/times/$name" ]]; then
@@ -72,7 +110,7 @@ estimate() {
   fi
   [[ $args =~ \+seconds=([0-9]+) ]] && seconds=${BASH_REMATCH[1]}
   case $bench in
-    tb_top) length=300 ;;
+    tb_top) length=150 ;;
     tb_signal_path) length=$((25 * ${seconds:-12})) ;;
     tb_signal_model) length=$((2 * ${seconds:-1} + 5)) ;;
     *) length=5 ;;
@@ -94,8 +132,10 @@ done
 mapfile -t queue < <(printf '%s\n' "${jobs_list[@]}" | sort -s -k1,1nr | cut -d' ' -f2-)
 
 # Start the longest job that can run whenever a core is free, so the tests of one testbench start
-# while the others still build. A build takes two cores.
-rm -f "$build"/results/*
+# while the others still build. A build takes two cores and happens once per run.
+for name in "${names[@]}"; do
+  rm -f "$build/results/$name"
+done
 declare -A built slots_of bench_of_pid
 free=$jobs
 running=0
@@ -137,23 +177,33 @@ wait
 passed=0
 failed=0
 known_failed=0
+cpu_total=0
 for name in "${names[@]}"; do
   result=FAIL
   [[ -f "$build/results/$name" ]] && read -r result < "$build/results/$name"
+  [[ -s "$build/times/$name" ]] && cpu_total=$((cpu_total + $(< "$build/times/$name")))
   if [[ $result == PASS ]]; then
     passed=$((passed + 1))
     echo "PASS  $name"
   elif [[ -f $known ]] && grep -qx "$name" "$known"; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN $name (listed in the known issues)"
+    echo "KNOWN $name $result (listed in the known issues)"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name (log $build/logs/$name.log)"
+    echo "FAIL  $name $result (log $build/logs/$name.log)"
     tail -15 "$build/logs/$name.log" 2>/dev/null
   fi
 done
+for bench in "${!build_key[@]}"; do
+  cpu_total=$((cpu_total + $(cpu_seconds "$build/cpu/build_$bench")))
+done
+
+# Mark the coverage data for make coverage
+if (( coverage )); then
+  printf '%s\n' "${lists[@]}" > "$build/coverage_run"
+fi
 
 echo "known failures: $known_failed"
-echo "wall time $SECONDS s"
+echo "wall time $SECONDS s, cpu time $cpu_total s with builds"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
