@@ -46,6 +46,7 @@ class rbl_apb_driver;
     register_offset["REFRACTORY"] = 'h088;
     register_offset["PAUSE"] = 'h08C;
     register_offset["LEAD_ENABLE"] = 'h090;
+    register_offset["LEARN_TICKS"] = 'h098;
     register_offset["PRE_FIDUCIAL"] = 'h0A0;
     register_offset["MODEL_ADDR"] = 'h0C0;
     register_offset["MODEL_LOAD"] = 'h0C4;

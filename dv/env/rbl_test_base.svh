@@ -20,6 +20,12 @@ class rbl_test_base;
   int unsigned pre_fiducial = 96;
   int unsigned minimum_verdicts = 1;
 
+  // Detector learning length, set short by a test that knows its beats, because learning is the
+  // largest fixed cost of a top-level test
+  localparam int unsigned LearnTicksReset = 2560;
+  localparam int unsigned LearnTicksMin = 674;
+  int unsigned learn_ticks = LearnTicksReset;
+
   // Modulator time axis
   longint unsigned bits_driven;
   longint first_bit_cycle = -1;
@@ -83,6 +89,7 @@ class rbl_test_base;
         scoreboard.beat.set_pause(value);
       end
       "PRE_FIDUCIAL": scoreboard.beat.set_pre_fiducial(value);
+      "LEARN_TICKS": scoreboard.signal.set_learn_ticks(value[11:0]);
       "REFRACTORY": scoreboard.signal.set_refractory(value);
       "RSYNC_DELAY": scoreboard.signal.set_rsync_delay(value);
       "RSYNC_WIDTH": scoreboard.signal.set_rsync_width(value);
@@ -117,8 +124,61 @@ class rbl_test_base;
     write_register("IRQ_ENABLE", 32'hFFF);
     write_register("PAUSE", pause_ticks);
     write_register("PRE_FIDUCIAL", pre_fiducial);
+    if (learn_ticks != LearnTicksReset) begin
+      $display("test %s: detector learns for %0d ticks", name, learn_ticks);
+      write_register("LEARN_TICKS", learn_ticks);
+    end
     enable_ring(0, ring_base, ring_size);
   endtask
+
+  // Seconds a scripted test moves its beats forward when it learns for fewer ticks than after reset
+  function real learn_shift();
+    return (real'(LearnTicksReset) - real'(learn_length())) / 1000.0;
+  endfunction
+
+  // Learning length after the detector's clamp
+  function int unsigned learn_length();
+    return (learn_ticks < LearnTicksMin) ? LearnTicksMin : learn_ticks;
+  endfunction
+
+  // Tick of a beat's R wave on the tick bus
+  static function real beat_tick(real apex_s);
+    return apex_s * 1000.0 + 3999.0 / 512.0;
+  endfunction
+
+  // Settled learning ticks hold a complex whose energy rises from 30 ticks before its R wave
+  // until 60 ticks after it
+  function bit learns_over(real apex_s);
+    return beat_tick(apex_s) >= 384.0 + 30.0 && beat_tick(apex_s) + 60.0 <= real'(learn_length());
+  endfunction
+
+  // Shortest learning length over the first complex after the settling ticks, for a test that knows
+  // its beats
+  function void learn_over_first_beat(real apexes[$]);
+    foreach (apexes[i])
+      if (beat_tick(apexes[i]) >= 384.0 + 30.0) begin
+        learn_ticks = int'($ceil(beat_tick(apexes[i]))) + 60;
+        if (learn_ticks < LearnTicksMin) learn_ticks = LearnTicksMin;
+        return;
+      end
+  endfunction
+
+  // Fail a test whose learning period holds no complex, which would learn from a P or T wave
+  function void check_learning(real apexes[$]);
+    foreach (apexes[i]) if (learns_over(apexes[i])) return;
+    scoreboard.fail("test", $sformatf("no complex in the settled part of %0d learning ticks", learn_length()));
+  endfunction
+
+  // Tick of the model's n-th learning end, the only watermark change to the tick minus 10, or -1
+  function longint learning_end(int unsigned number = 0);
+    foreach (scoreboard.signal.watermark_queue[i])
+      if (scoreboard.signal.watermark_queue[i].watermark ==
+          scoreboard.signal.watermark_queue[i].tick - rbl_qrs_model::TimingDelayTicks) begin
+        if (number == 0) return longint'(scoreboard.signal.watermark_queue[i].tick);
+        number--;
+      end
+    return -1;
+  endfunction
 
   // Place an image, start its load and wait for the result
   task load_model(rbl_image_builder builder, bit wait_result = 1, bit read_error = 0,

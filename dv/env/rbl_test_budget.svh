@@ -35,6 +35,8 @@ class rbl_test_budget extends rbl_test_base;
       apexes.push_back(t);
       kinds.push_back(rbl_ecg_source::BeatNormal);
     end
+    learn_over_first_beat(apexes);
+    check_learning(apexes);
     script_beats(apexes, kinds);
     memory.set_stalls(30, 8);
   endfunction
@@ -117,7 +119,7 @@ class rbl_test_budget extends rbl_test_base;
     end
     set_run(1);
 
-    // The detector learns for about two seconds before the first fiducial
+    // Wait for the first fiducial after learning
     wait_beat(40000000);
     repeat (2) wait_beat();
 

@@ -10,12 +10,17 @@ class rbl_test_early_window extends rbl_test_base;
   endfunction
 
   virtual function void configure();
+    real apexes[$];
     void'(ecg.randomize() with {
       fixed_bpm == 0;
       mean_rr_ms inside {[600:800]};
       premature_permille <= 100;
       noise_uv <= 10;
     });
+    ecg.r_peaks(apexes, 3.0);
+    learn_over_first_beat(apexes);
+    check_learning(apexes);
+    seconds -= learn_shift();
   endfunction
 
   // Details of every level and the approximation placed well before the fiducial

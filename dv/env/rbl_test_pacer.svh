@@ -13,6 +13,10 @@ class rbl_test_pacer extends rbl_test_base;
   real lead_off_apex;
   int unsigned corner_beat[4];
 
+  // First scored beat and first scripted corner, in seconds of ECG
+  real score_from_s = 2.8;
+  real corners_from_s = 3.0;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                kind_e kind);
     super.new(tb, apb, memory, scoreboard);
@@ -46,13 +50,24 @@ class rbl_test_pacer extends rbl_test_base;
       mixed.ventricular_share = 100;
       mixed.biphasic_share = 200;
     end
-    mixed.plan(seconds + 1.0);
-    mixed.r_peaks(truth, seconds + 1.0);
+    // Keep the paced record as measured, and learn over the first beat of the scripted tests
+    if (kind == PacerRecord) begin
+      mixed.plan(seconds + 1.0);
+      mixed.r_peaks(truth, seconds + 1.0);
+    end else begin
+      mixed.plan(seconds + 1.0, 0.42);
+      mixed.r_peaks(truth, seconds + 1.0);
+      learn_over_first_beat(truth);
+      check_learning(truth);
+      seconds -= learn_shift();
+      score_from_s -= learn_shift();
+      corners_from_s -= learn_shift();
+    end
 
     // One corner per second beat from 3 s on
     if (kind == PacerCorners) begin
       int beat = 0;
-      while (beat < truth.size() && truth[beat] < 3.0) beat++;
+      while (beat < truth.size() && truth[beat] < corners_from_s) beat++;
       foreach (corner_beat[c]) corner_beat[c] = beat + 2 * c;
       mixed.add_spike(truth[corner_beat[0]] - 0.015, rbl_ecg_mixed::SpikePlaced, 5000.0, 0.5e-3, 1, 0);
       mixed.add_spike(truth[corner_beat[1]] - 0.060, rbl_ecg_mixed::SpikePlaced, 5000.0, 0.5e-3, 1, 1);
@@ -65,7 +80,7 @@ class rbl_test_pacer extends rbl_test_base;
     // Lead 1 off for 60 ms from 40 ms after a beat, inside that beat's window
     if (kind == PacerLeadOffWindow) begin
       int beat = 0;
-      while (beat < truth.size() && truth[beat] < 3.0) beat++;
+      while (beat < truth.size() && truth[beat] < corners_from_s) beat++;
       lead_off_apex = truth[beat];
       mixed.set_lead_off(1, lead_off_apex + 0.040, 1.0, lead_off_apex + 0.100);
       $display("test %s: lead 1 off from %.4f s to %.4f s", name, lead_off_apex + 0.040, lead_off_apex + 0.100);
@@ -115,7 +130,7 @@ class rbl_test_pacer extends rbl_test_base;
     mixed.r_peaks(truth, ecg_time() - 0.4);
     scoreboard.signal.tick_zero_s = 0.0;
     foreach (scoreboard.fiducial_ticks[i]) ticks.push_back(scoreboard.fiducial_ticks[i]);
-    scoreboard.signal.match_beats(truth, ticks, 0.1, sensitivity, predictivity, 2.8, ecg_time() - 0.4);
+    scoreboard.signal.match_beats(truth, ticks, 0.1, sensitivity, predictivity, score_from_s, ecg_time() - 0.4);
     if (sensitivity < 0.995 || predictivity < 0.995) passed = 0;
     explain_errors();
 
@@ -235,7 +250,7 @@ class rbl_test_pacer extends rbl_test_base;
       bit near_spike = 0;
       foreach (mixed.spikes[i]) if (mixed.spikes[i].start > truth[k] - 0.2 && mixed.spikes[i].start < truth[k] + 0.2) near_spike = 1;
       while (next < scoreboard.rsync_cycles.size() && scoreboard.rsync_cycles[next] < apex) next++;
-      if (truth[k] < 2.8 || near_spike) continue;
+      if (truth[k] < score_from_s || near_spike) continue;
       if (next >= scoreboard.rsync_cycles.size() || scoreboard.rsync_cycles[next] - apex >= 491520) begin
         $display("test %s: native beat at %.4f s has no pulse", name, truth[k]);
         return 0;

@@ -2,6 +2,8 @@
 
 class rbl_test_random_models extends rbl_test_base;
 
+  localparam real SecondModelSeconds = 2.24;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
     super.new(tb, apb, memory, scoreboard);
     name = "random_models";
@@ -10,6 +12,7 @@ class rbl_test_random_models extends rbl_test_base;
   endfunction
 
   virtual function void configure();
+    real apexes[$];
     void'(ecg.randomize() with {
       fixed_bpm == 0;
       mean_rr_ms inside {[500:650]};
@@ -17,6 +20,10 @@ class rbl_test_random_models extends rbl_test_base;
       pacer_permille == 0;
       noise_uv <= 10;
     });
+    ecg.r_peaks(apexes, 3.0);
+    learn_over_first_beat(apexes);
+    check_learning(apexes);
+    seconds -= learn_shift();
     memory.set_stalls(40, 12);
   endfunction
 
@@ -36,10 +43,10 @@ class rbl_test_random_models extends rbl_test_base;
     if (expected != LoadOverBudget) scoreboard.fail("test", "the model over the edge was not expected to fail");
     load_model(first, 1, 0, expected);
     set_run(1);
-    run_for(seconds * 0.6);
+    run_for(seconds - SecondModelSeconds);
     second = random_model(16'h0202, $urandom_range(64, 8), $urandom_range(64, 8), $urandom_range(6, 3));
     load_model(second, 1, 0, expected);
-    run_for(seconds * 0.4);
+    run_for(SecondModelSeconds);
   endtask
 
   // 64 trees of depth 6 fill both lanes to the budget; a post-RR root goes one walk over

@@ -20,14 +20,15 @@ class rbl_test_records extends rbl_test_base;
   int unsigned bpm;
   rbl_record_checker records;
 
-  // Scripted beats
+  // Scripted beats, placed for the detector's reset learning length and moved forward by the time a
+  // shorter one saves
   real apexes[$];
   rbl_ecg_source::beat_class_e kinds[$];
-  real first_beat = 2.15;
+  real first_beat;
   real warm_up[$];
 
-  // The detector learns over its first 2,560 ticks, so scripts that count every beat start after them
-  localparam real FirstDetected = 2.65;
+  // Scripts that count every beat start after the learning ticks
+  real first_detected;
 
   // Register fields
   int unsigned heart_rate_interval = 60;
@@ -104,6 +105,15 @@ class rbl_test_records extends rbl_test_base;
     return test;
   endfunction
 
+  // Shortest learning length whose settled ticks still hold a beat of the script at its RR
+  function int unsigned script_learn_ticks();
+    case (kind)
+      RecordsRuns, RecordsBigeminy, RecordsSnippetStall, RecordsBusy, RecordsFast: return 680;
+      RecordsRate: return bpm <= 30 ? 2330 : bpm <= 60 ? 1340 : bpm <= 120 ? 840 : 680;
+      default: return 800;
+    endcase
+  endfunction
+
   // Beats at a fixed RR from a pattern of N and V letters, after normal beats at that RR in the learning ticks
   function void add_pattern(string pattern, real rr);
     real at = apexes.size() > 0 ? apexes[$] + rr : first_beat;
@@ -119,6 +129,10 @@ class rbl_test_records extends rbl_test_base;
 
   virtual function void configure();
     rbl_rhythm_images::fixed_morphology(ecg);
+
+    learn_ticks = script_learn_ticks();
+    first_detected = 2.65 - learn_shift();
+    first_beat = 2.15 - learn_shift();
     case (kind)
       // Beats before the learning ticks end are never reported, so every script starts after them
       RecordsPauseModel, RecordsPausePlain, RecordsPauseNone: begin
@@ -129,12 +143,12 @@ class rbl_test_records extends rbl_test_base;
         seconds = apexes[3] + 0.9;
       end
       RecordsRuns: begin
-        first_beat = FirstDetected;
+        first_beat = first_detected;
         add_pattern("NVVNVVVNVVVVNN", 0.25);
         seconds = apexes[$] + 0.4;
       end
       RecordsBigeminy: begin
-        first_beat = FirstDetected;
+        first_beat = first_detected;
         add_pattern("NVNVNVNVNNN", 0.25);
         seconds = apexes[$] + 0.4;
       end
@@ -142,7 +156,7 @@ class rbl_test_records extends rbl_test_base;
         real rr = 60.0 / bpm;
         int unsigned count = bpm <= 60 ? 3 : bpm <= 120 ? 5 : 8;
         string pattern = "";
-        first_beat = FirstDetected;
+        first_beat = first_detected;
         pause_ticks = 3000;
         heart_rate_interval = 1;
         repeat (count) pattern = {pattern, "N"};
@@ -153,14 +167,14 @@ class rbl_test_records extends rbl_test_base;
         real at;
         string script = "";
         pause_ticks = 600;
-        first_beat = FirstDetected;
+        first_beat = first_detected;
         add_pattern("N", 0.4);
         at = apexes[$] + 0.4;
         heart_rate_interval = 2;
         snippet_policy = {16'd0, 8'd3, 3'd0, 5'b00100};
 
         // Random classes and RR, with a pause, then a ventricular run that a normal beat ends
-        while (at < 6.2) begin
+        while (at < 6.2 - learn_shift()) begin
           bit pause = apexes.size() == 4 || (apexes.size() > 8 && ecg.uniform() < 0.1);
           bit run = apexes.size() >= 5 && apexes.size() <= 7;
           bit run_end = apexes.size() == 8;
@@ -176,7 +190,7 @@ class rbl_test_records extends rbl_test_base;
           i + 1 < apexes.size() && apexes[i+1] - apexes[i] > 0.8 ? "-" : ""
         };
         $display("test %s: scripted beats %s, a dash for a pause", name, script);
-        seconds = 6.6;
+        seconds = 6.6 - learn_shift();
         memory.set_stalls(20, 8);
       end
       RecordsSnippetStall: begin
@@ -187,7 +201,7 @@ class rbl_test_records extends rbl_test_base;
         seconds = apexes[$] + 0.4;
       end
       RecordsSnippetOvertaken: begin
-        first_beat = FirstDetected;
+        first_beat = first_detected;
         snippet_policy = {16'd0, 8'd1, 8'd0};
         pause_ticks = 3000;
         add_pattern("NNN", 0.3);
@@ -213,6 +227,7 @@ class rbl_test_records extends rbl_test_base;
       real all_apexes[$] = {warm_up, apexes};
       rbl_ecg_source::beat_class_e all_kinds[$] = kinds;
       foreach (warm_up[i]) all_kinds.push_front(rbl_ecg_source::BeatNormal);
+      check_learning(all_apexes);
       script_beats(all_apexes, all_kinds);
     end
   endfunction

@@ -13,6 +13,8 @@ class rbl_test_rhythm extends rbl_test_base;
   real apexes[$];
   rbl_ecg_source::beat_class_e kinds[$];
   int unsigned pvc_index;
+  int unsigned weak_index;
+  real shift;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                rhythm_e rhythm);
@@ -22,28 +24,37 @@ class rbl_test_rhythm extends rbl_test_base;
       RhythmFast: begin
         name = "rr240";
         seconds = 3.6;
+        learn_ticks = 680;
       end
       RhythmPause: begin
         name = "pause";
         seconds = 5.2;
         pause_ticks = 1000;
+        learn_ticks = 680;
       end
       RhythmMissed: begin
         name = "missed_beat";
         seconds = 4.6;
         pause_ticks = 1000;
+        learn_ticks = 680;
       end
       default: begin
         name = "pvc_pause_swap";
         seconds = 5.2;
         pause_ticks = 900;
+        learn_ticks = 800;
       end
     endcase
+
+    // Move the script forward by the learning time saved, so the same beats follow learning
+    shift = learn_shift();
+    seconds -= shift;
   endfunction
 
-  // Add beats at a fixed RR from one time to another
+  // Add beats at a fixed RR from one time to another, leaving out those before the record starts
   function void add_run(real from_s, real to_s, real rr_s);
     for (real t = from_s; t < to_s; t += rr_s) begin
+      if (t < 0.3) continue;
       apexes.push_back(t);
       kinds.push_back(rbl_ecg_source::BeatNormal);
     end
@@ -56,31 +67,35 @@ class rbl_test_rhythm extends rbl_test_base;
       fixed_bpm == 0;
     });
     case (rhythm)
-      RhythmFast: add_run(0.25, seconds + 2.0, 0.240);
+      RhythmFast: add_run(0.25 - shift, seconds + 2.0, 0.240);
 
       // Normal beats, then a gap well past the pause length
       RhythmPause: begin
-        add_run(0.3, 3.1, 0.700);
-        add_run(4.4, seconds + 2.0, 0.700);
+        add_run(0.3 - shift, 3.15 - shift, 0.700);
+        add_run(4.4 - shift, seconds + 2.0, 0.700);
       end
 
       // One weak beat that only search-back can find
-      RhythmMissed: add_run(0.3, seconds + 2.0, 0.700);
+      RhythmMissed: begin
+        add_run(0.3 - shift, seconds + 2.0, 0.700);
+        foreach (apexes[i]) if (apexes[i] > 3.75 - shift && apexes[i] < 3.85 - shift) weak_index = i;
+      end
 
       // Normal beats, a premature V beat, a pause that ends in a weak beat
       default: begin
-        add_run(0.3, 2.9, 0.650);
+        add_run(0.3 - shift, 2.9 - shift, 0.650);
         apexes.push_back(apexes[$] + 0.400);
         kinds.push_back(rbl_ecg_source::BeatVentricular);
         pvc_index = apexes.size() - 1;
         apexes.push_back(apexes[$] + 0.850);
         kinds.push_back(rbl_ecg_source::BeatNormal);
+        weak_index = pvc_index + 1;
         add_run(apexes[$] + 0.650, seconds + 2.0, 0.650);
       end
     endcase
+    check_learning(apexes);
     script_beats(apexes, kinds);
-    if (rhythm == RhythmMissed) scale_beat(5, 0.4);
-    if (rhythm == RhythmPvcPause) scale_beat(pvc_index + 1, 0.4);
+    if (rhythm == RhythmMissed || rhythm == RhythmPvcPause) scale_beat(weak_index, 0.4);
     memory.set_stalls(25, 6);
   endfunction
 

@@ -5,6 +5,9 @@ class rbl_test_rsync extends rbl_test_base;
   int unsigned bpm;
   rbl_ecg_mixed mixed;
 
+  // First beat scored, a quarter second after the reset learning length
+  real score_from_s = 2.8;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                int unsigned bpm);
     super.new(tb, apb, memory, scoreboard);
@@ -19,6 +22,7 @@ class rbl_test_rsync extends rbl_test_base;
 
   // Narrow, wide, ventricular and biphasic complexes with the noise of the listed detector records
   virtual function void configure();
+    real truth[$];
     void'(mixed.randomize() with {
       fixed_bpm == bpm;
       r_amplitude_uv inside {[800:2000]};
@@ -28,7 +32,19 @@ class rbl_test_rsync extends rbl_test_base;
     mixed.wide_share = 200;
     mixed.ventricular_share = 200;
     mixed.biphasic_share = 300;
-    mixed.plan(seconds + 1.0);
+    // Start the record whole beats later, so the beat before the first scored one is the first
+    // after 0.42 s, and learn over it. The scored beats keep their shapes and RR.
+    begin
+      real rr = 60.0 / bpm;
+      real shift = rr * ($floor((score_from_s - 0.42) / rr) - 1.0);
+      if (shift < 0.0) shift = 0.0;
+      mixed.plan(seconds + 1.0, 0.3 - shift);
+      seconds -= shift;
+      score_from_s -= shift;
+    end
+    mixed.r_peaks(truth, seconds);
+    learn_over_first_beat(truth);
+    check_learning(truth);
     $display("test %s: %s", name, mixed.summary());
   endfunction
 
@@ -40,7 +56,7 @@ class rbl_test_rsync extends rbl_test_base;
   endtask
 
   virtual function bit extra_checks();
-    return rsync_latency(2.8, ecg_time() - 0.1);
+    return rsync_latency(score_from_s, ecg_time() - 0.1);
   endfunction
 
   // Latency in cycles from each R apex at the modulator input to the first rise within 60 ms after it

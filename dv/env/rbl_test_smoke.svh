@@ -10,6 +10,7 @@ class rbl_test_smoke extends rbl_test_base;
   endfunction
 
   virtual function void configure();
+    real apexes[$];
     void'(ecg.randomize() with {
       clean == 1;
       fixed_bpm == 0;
@@ -19,6 +20,12 @@ class rbl_test_smoke extends rbl_test_base;
       wide_permille == 0;
       r_amplitude_uv inside {[1200:2000]};
     });
+
+    // Learn over the first beat and keep the ECG after learning
+    ecg.r_peaks(apexes, 3.0);
+    learn_over_first_beat(apexes);
+    check_learning(apexes);
+    seconds -= learn_shift();
   endfunction
 
   // A small model of every feature kind

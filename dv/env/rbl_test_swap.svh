@@ -12,6 +12,7 @@ class rbl_test_swap extends rbl_test_base;
   endfunction
 
   virtual function void configure();
+    real apexes[$];
     void'(ecg.randomize() with {
       clean == 1;
       fixed_bpm == 0;
@@ -19,6 +20,9 @@ class rbl_test_swap extends rbl_test_base;
       variability_permille <= 20;
       premature_permille == 0;
     });
+    ecg.r_peaks(apexes, 3.0);
+    learn_over_first_beat(apexes);
+    check_learning(apexes);
     memory.set_stalls(20, 4);
   endfunction
 

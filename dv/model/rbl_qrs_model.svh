@@ -2,7 +2,7 @@
 
 class rbl_qrs_model;
 
-  localparam int unsigned LearningTicks = 2560;
+  localparam int unsigned LearnTicksMin = 674;
   localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned JoinTicks = 255;
   localparam int unsigned SpanTicks = 64;
@@ -49,6 +49,7 @@ class rbl_qrs_model;
   logic [7:0] rsync_width = 8'd10;
   logic [11:0] refractory = 12'd200;
   logic [11:0] pause = 12'd2000;
+  logic [11:0] learn_ticks = 12'd2560;
   logic [NumLeads-1:0] lead_enable = '1;
   logic [2*NumLeads-1:0] polarity_mode = '0;
 
@@ -65,6 +66,7 @@ class rbl_qrs_model;
   bit previous_learning;
 
   // Levels and learning
+  bit learning_active;
   int unsigned learning_count;
   longint unsigned learning_max;
   longint unsigned signal_level;
@@ -146,6 +148,7 @@ class rbl_qrs_model;
     smoothed_history[1] = 0;
     previous_blank = 1'b0;
     previous_learning = 1'b1;
+    learning_active = 1'b1;
     learning_count = 0;
     learning_max = 0;
     signal_level = 0;
@@ -199,6 +202,10 @@ class rbl_qrs_model;
 
   function int unsigned pause_value();
     return (pause < PauseMin) ? PauseMin : (pause > PauseMax) ? PauseMax : pause;
+  endfunction
+
+  function int unsigned learn_ticks_value();
+    return (learn_ticks < LearnTicksMin) ? LearnTicksMin : learn_ticks;
   endfunction
 
   // Level threshold before the floor
@@ -391,7 +398,7 @@ class rbl_qrs_model;
     longint unsigned next_signal = signal_level;
     longint unsigned next_noise = noise_level;
     tick_t start_before = eligible_start;
-    bit learning = (learning_count < LearningTicks);
+    bit learning = learning_active;
     bit settled_learning = learning && (learning_count >= LearnSettleTicks);
     bit track = learning || (!open && smoothed_history[0] < (limit >> 1));
     bit energy_blank;
@@ -479,8 +486,11 @@ class rbl_qrs_model;
     if (learning) begin
       // Leave out the first ticks, where the filters still ring from their zero start
       if (settled_learning && smoothed_now > learning_max) learning_max = smoothed_now;
+
+      // Compare with the length of this tick, so a length at or below the count ends learning now
+      if (learning_count + 1 >= learn_ticks_value()) learning_active = 1'b0;
       learning_count++;
-      if (learning_count == LearningTicks) begin
+      if (!learning_active) begin
         signal_level = learning_max >> 1;
         noise_level = learning_max >> 4;
         foreach (polarity_score[lead]) polarity_score[lead] = high_extreme[lead] - low_extreme[lead];
@@ -583,6 +593,7 @@ class rbl_qrs_model;
 
         // Learn again when the levels are zero, so they are not left at the floor
         if (level_limit == 0) begin
+          learning_active = 1'b1;
           learning_count = 0;
           learning_max = 0;
         end

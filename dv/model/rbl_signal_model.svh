@@ -178,6 +178,10 @@ class rbl_signal_model;
     qrs.pause = value;
   endfunction
 
+  function void set_learn_ticks(logic [11:0] value);
+    qrs.learn_ticks = value;
+  endfunction
+
   function void set_lead_enable(logic [NumLeads-1:0] value);
     qrs.lead_enable = value;
     pacer.lead_enable = value;

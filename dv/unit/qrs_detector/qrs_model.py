@@ -8,6 +8,7 @@ import sys
 LEADS = 3
 CONFIRM = 24
 LEARN_TICKS = 2560
+LEARN_TICKS_MIN = 674
 LEARN_SETTLE_TICKS = 384
 THRESHOLD_FLOOR = 16
 JOIN_TICKS = 255
@@ -130,6 +131,14 @@ class Detector:
             cfg = {key: cfg.get(key + "_after", value) for key, value in cfg.items()}
         return cfg
 
+    def learn_length(self, n):
+        """Clamped learning length captured with tick n, after every write up to that tick."""
+        length = self.settings.get("learn", LEARN_TICKS)
+        for tick, value in self.settings.get("learn_writes", []):
+            if tick <= n:
+                length = value
+        return max(length, LEARN_TICKS_MIN)
+
     def step(self, n, samples, usable, timing, mains):
         if self.first_tick is None:
             self.first_tick = n - 1
@@ -232,8 +241,9 @@ class Detector:
             # Skip the filter start-up transient
             if self.learn_count >= LEARN_SETTLE_TICKS:
                 self.smooth_max = max(self.smooth_max, s)
+            last = self.learn_count >= self.learn_length(n) - 1
             self.learn_count += 1
-            if self.learn_count == LEARN_TICKS:
+            if last:
                 self.learning = False
                 spk_next = self.smooth_max >> 1
                 npk_next = self.smooth_max >> 4
@@ -362,8 +372,12 @@ def read_settings(folder):
     settings = {}
     with open(os.path.join(folder, "settings.txt")) as handle:
         for line in handle:
-            key, value = line.split()
-            settings[key] = int(value)
+            key, *values = line.split()
+            if key == "learn_write":
+                # Tick whose strobe first carries the new length, and the length
+                settings.setdefault("learn_writes", []).append((int(values[0]), int(values[1])))
+            else:
+                settings[key] = int(values[0])
     return settings
 
 

@@ -7,6 +7,7 @@ module tb_qrs_detector;
   localparam int unsigned OutputLatency = 28;
   localparam int unsigned TimingLead = 3;
   localparam int MatchWindow = 100;
+  localparam longint LearnScoreGap = 40;
   localparam longint TopOffset = 72569;
   localparam longint LatencyLimit = 50 * 8192;
 
@@ -55,6 +56,7 @@ module tb_qrs_detector;
   logic [7:0] rsync_width;
   logic [11:0] refractory;
   logic [11:0] pause;
+  logic [11:0] learn_ticks;
   logic fiducial_valid;
   fiducial_t fiducial;
   tick_t watermark;
@@ -81,6 +83,7 @@ module tb_qrs_detector;
       .rsync_width_i           (rsync_width),
       .refractory_i            (refractory),
       .pause_i                 (pause),
+      .learn_ticks_i           (learn_ticks),
       .fiducial_valid_o        (fiducial_valid),
       .fiducial_o              (fiducial),
       .watermark_o             (watermark),
@@ -134,6 +137,11 @@ module tb_qrs_detector;
   int refractory_after;
   int pause_after_change;
   int enable_after;
+  int learn_setting;
+  longint learn_write_tick[$];
+  int learn_write_value[$];
+  longint expect_learn_ends[$];
+  int early_false_min;
   int spacing;
   int spacing_extra;
   longint clear_at;
@@ -173,6 +181,51 @@ module tb_qrs_detector;
     if (position < 0 || position >= stim_index.size()) return 0;
     return stim_mains[position];
   endfunction
+
+  // Split a list of items separated by slashes
+  function automatic void split_list(string text, ref string items[$]);
+    int start;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "/") begin
+        if (i > start) items.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // Learning length options: +learn_writes=tick:value/... and +expect_learn_ends=tick/...
+  task automatic read_learn_options();
+    string text;
+    string items[$];
+    longint tick_value;
+    int value;
+
+    if (!$value$plusargs("learn=%d", learn_setting)) learn_setting = 2560;
+    if (!$value$plusargs("early_false_min=%d", early_false_min)) early_false_min = -1;
+    if ($value$plusargs("learn_writes=%s", text)) begin
+      split_list(text, items);
+      foreach (items[i]) begin
+        if ($sscanf(items[i], "%d:%d", tick_value, value) != 2) begin
+          $display("TEST FAILED: cannot read learn_writes item %s", items[i]);
+          $finish;
+        end
+        learn_write_tick.push_back(tick_value);
+        learn_write_value.push_back(value);
+      end
+    end
+    items.delete();
+    if ($value$plusargs("expect_learn_ends=%s", text)) begin
+      split_list(text, items);
+      foreach (items[i]) begin
+        if ($sscanf(items[i], "%d", tick_value) != 1) begin
+          $display("TEST FAILED: cannot read expect_learn_ends item %s", items[i]);
+          $finish;
+        end
+        expect_learn_ends.push_back(tick_value);
+      end
+    end
+  endtask
 
   task automatic fail(string message);
     errors++;
@@ -276,6 +329,10 @@ module tb_qrs_detector;
     $fdisplay(handle, "refractory_after %0d", refractory_after);
     $fdisplay(handle, "pause_after %0d", pause_after_change);
     $fdisplay(handle, "enable_after %0d", enable_after);
+    $fdisplay(handle, "learn %0d", learn_setting);
+    foreach (learn_write_tick[i]) begin
+      $fdisplay(handle, "learn_write %0d %0d", learn_write_tick[i], learn_write_value[i]);
+    end
     if (final_values) begin
       $fdisplay(handle, "clear_cycle %0d", clear_cycle);
     end
@@ -437,6 +494,12 @@ module tb_qrs_detector;
         refractory = 12'(refractory_after);
         pause = 12'(pause_after_change);
       end
+      foreach (learn_write_tick[i]) begin
+        if (learn_write_tick[i] == index) begin
+          learn_ticks = 12'(learn_write_value[i]);
+          $display("tb: LEARN_TICKS %0d from the strobe of tick %0d", learn_write_value[i], index);
+        end
+      end
       last_strobe = cycle_now();
       last_label = index;
       strobe_cycle[index] = cycle_now();
@@ -594,6 +657,40 @@ module tb_qrs_detector;
     return event_cycle(apex + delay_at(entry.label) - 1, 4096 + entry.fraction);
   endfunction
 
+  // Watermark change that a fiducial made
+  function automatic bit fiducial_watermark(int w);
+    foreach (fiducials[f]) begin
+      if (fiducials[f].tick == watermark_value[w] && fiducials[f].label == watermark_label[w]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Learning periods and the 40 ticks after each, which are not scored. A period starts with the
+  // record, at a clear or reset, or on the tick after the pause expiry that restarts learning.
+  task automatic find_learning_spans(ref longint span_first[$], ref longint span_last[$]);
+    longint period_start;
+    period_start = stim_index[0];
+    foreach (watermark_value[w]) begin
+      if (watermark_value[w] == 0) begin
+        if (clear_at >= 0 && watermark_label[w] == clear_at) period_start = clear_at;
+        continue;
+      end
+      if (fiducial_watermark(w)) begin
+        continue;
+      end
+      if (watermark_value[w] == watermark_label[w] - longint'(TimingDelay[0])) begin
+        span_first.push_back(period_start);
+        span_last.push_back(watermark_label[w] + LearnScoreGap);
+        $display("tb: learning from tick %0d to %0d, beats scored from tick %0d", period_start,
+                 watermark_label[w], watermark_label[w] + LearnScoreGap + 1);
+      end else begin
+        period_start = watermark_label[w] + 1;
+      end
+    end
+  endtask
+
   // Match fiducials to annotations and score the detector
   task automatic score();
     longint start;
@@ -610,6 +707,10 @@ module tb_qrs_detector;
     real predictivity;
     int pauses_seen;
     int learning_ends;
+    longint learn_end_ticks[$];
+    longint span_first[$];
+    longint span_last[$];
+    int early_false;
     int pause_value;
     longint latency_min;
     longint latency_max;
@@ -619,10 +720,12 @@ module tb_qrs_detector;
     latency_max = -(1 << 40);
     latency_count = 0;
     start = stim_index[0] + score_from;
+    find_learning_spans(span_first, span_last);
     finish = stim_index[stim_index.size()-1];
     true_positive = 0;
     false_negative = 0;
     false_positive = 0;
+    early_false = 0;
     search_back_beats = 0;
     late_beats = 0;
     paced_beats = 0;
@@ -635,6 +738,9 @@ module tb_qrs_detector;
       bit scored;
       scored = beats[b].tick >= start
           && !(clear_at >= 0 && beats[b].tick >= clear_at && beats[b].tick < clear_at + score_from);
+      foreach (span_first[i]) begin
+        if (beats[b].tick >= span_first[i] && beats[b].tick <= span_last[i]) scored = 1'b0;
+      end
       best = -1;
       best_distance = MatchWindow + 1;
       foreach (fiducials[f]) begin
@@ -753,11 +859,32 @@ module tb_qrs_detector;
       end
     end
     foreach (fiducials[f]) begin
-      if (!fiducials[f].matched) begin
-        false_positive++;
-        $display("FALSE detection at tick %0d (search-back %0d, late %0d)", fiducials[f].tick,
-                 fiducials[f].search_back, fiducials[f].late);
+      if (fiducials[f].matched) begin
+        continue;
       end
+
+      // With a learning period that missed every complex, a P or T wave before scoring is expected
+      if (early_false_min >= 0 && fiducials[f].tick < start) begin
+        longint previous;
+        longint following;
+        previous  = -1;
+        following = -1;
+        foreach (beats[b]) begin
+          if (beats[b].tick <= fiducials[f].tick) previous = beats[b].tick;
+          else if (following < 0) following = beats[b].tick;
+        end
+        early_false++;
+        $display("tb: early false detection at tick %0d, %0d ticks after the beat at %0d and %0d before the next",
+                 fiducials[f].tick, fiducials[f].tick - previous, previous, following - fiducials[f].tick);
+        continue;
+      end
+      false_positive++;
+      $display("FALSE detection at tick %0d (search-back %0d, late %0d)", fiducials[f].tick,
+               fiducials[f].search_back, fiducials[f].late);
+    end
+    if (early_false_min >= 0 && early_false < early_false_min) begin
+      fail($sformatf("%0d early false detections, at least %0d expected", early_false,
+                     early_false_min));
     end
 
     sensitivity = 100.0 * true_positive / ((true_positive + false_negative) > 0 ?
@@ -815,6 +942,7 @@ module tb_qrs_detector;
       end
       if (watermark_value[w] == watermark_label[w] - longint'(TimingDelay[0])) begin
         learning_ends++;
+        learn_end_ticks.push_back(watermark_label[w]);
         $display("tb: learning ends at tick %0d", watermark_label[w]);
       end else if (watermark_value[w] < beats[beats.size()-1].tick) begin
         // Expiries after the last beat only mark the end of the record
@@ -851,6 +979,9 @@ module tb_qrs_detector;
     if (expect_learning >= 0 && learning_ends != expect_learning) begin
       fail($sformatf("%0d learning periods ended, expected %0d", learning_ends, expect_learning));
     end
+    if (expect_learn_ends.size() > 0 && learn_end_ticks != expect_learn_ends) begin
+      fail($sformatf("learning ended at ticks %p, expected %p", learn_end_ticks, expect_learn_ends));
+    end
   endtask
 
   initial begin
@@ -886,7 +1017,8 @@ module tb_qrs_detector;
     if (!$value$plusargs("expect_pauses=%d", expect_pauses)) expect_pauses = -1;
     if (!$value$plusargs("expect_learning=%d", expect_learning)) expect_learning = -1;
     if (!$value$plusargs("expect_settling=%d", expect_settling)) expect_settling = -1;
-    if (!$value$plusargs("score_from=%d", score_from)) score_from = 2600;
+    if (!$value$plusargs("score_from=%d", score_from)) score_from = 0;
+    read_learn_options();
     check_apex = $test$plusargs("check_apex");
     check_kind = $test$plusargs("check_kind");
     use_reset = $test$plusargs("use_reset");
@@ -912,6 +1044,7 @@ module tb_qrs_detector;
     rsync_width = 8'(width_setting);
     refractory = 12'(refractory_setting);
     pause = 12'(pause_setting);
+    learn_ticks = 12'(learn_setting);
 
     load_record();
     write_settings(1'b0);
