@@ -251,6 +251,7 @@ Reset and clear
 
 ``rst_ni`` and ``clear_i`` free every slot without a record and forget the
 pending fiducial, the previous fiducial, the RR history and both counters.
+A fiducial presented in the same cycle as ``clear_i`` is not taken.
 Every output is zero from the first cycle after either until its first
 strobe.
 The lifting engine must be cleared in the same cycle so the zero rule of the

@@ -38,6 +38,7 @@ package rbl_env_pkg;
   `include "rbl_record_checker.svh"
   `include "rbl_pacer_checker.svh"
   `include "rbl_scoreboard.svh"
+  `include "rbl_coverage.svh"
   `include "rbl_test_base.svh"
   `include "rbl_test_smoke.svh"
   `include "rbl_test_random_models.svh"
@@ -49,4 +50,7 @@ package rbl_env_pkg;
   `include "rbl_test_resets.svh"
   `include "rbl_test_budget.svh"
   `include "rbl_test_records.svh"
+  `include "rbl_test_inflight.svh"
+  `include "rbl_test_closure.svh"
+  `include "rbl_test_learn.svh"
 endpackage

@@ -35,6 +35,7 @@ class rbl_scoreboard;
 
   // Tick work state
   longint work_tick = -1;
+  longint clear_cycle = -1;
   bit awaiting_alloc;
   longint cycle;
 
@@ -98,6 +99,7 @@ class rbl_scoreboard;
   // Soft reset clear pulse
   function void soft_clear();
     clears++;
+    clear_cycle = cycle;
     signal.reset(1);
     beat.abort_load();
     beat.reset(0);
@@ -155,7 +157,6 @@ class rbl_scoreboard;
   function void check_fiducial(fiducial_t got);
     fiducial_t expected;
     fiducials++;
-    fiducial_ticks.push_back(got.tick);
     if (signal.fiducial_queue.size() == 0) fail("fiducial", $sformatf("unexpected fiducial at tick %0d", got.tick));
     else begin
       expected = signal.fiducial_queue.pop_front();
@@ -164,6 +165,10 @@ class rbl_scoreboard;
              expected.tick, int'(expected.fraction), expected.search_back, expected.late, expected.pacer, expected.settling,
              got.tick, int'(got.fraction), got.search_back, got.late, got.pacer, got.settling));
     end
+
+    // Skip a fiducial presented with the clear, which the cleared tracker never takes
+    if (cycle == clear_cycle) return;
+    fiducial_ticks.push_back(got.tick);
     beat.fiducial(got);
   endfunction
 

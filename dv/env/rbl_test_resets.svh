@@ -2,24 +2,70 @@
 
 class rbl_test_resets extends rbl_test_base;
 
-  bit use_soft_reset;
+  typedef enum int {
+    ResetLoadAndRecord,
+    ResetOnFiducial
+  } reset_case_e;
 
-  function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard, bit use_soft_reset);
+  bit use_soft_reset;
+  reset_case_e reset_case;
+  int unsigned clears_before;
+
+  // Beats at a fixed RR, so every learning period holds a complex in its settled ticks
+  real beat_rr = 0.300;
+
+  // Clock period in ns, for waits that need no wake-up on every edge
+  localparam real Period = 122.07;
+
+  // Cycles from the tick strobe to the fiducial, and from the CTRL write call to the clear
+  longint fiducial_offset = -1;
+  longint clear_delay = -1;
+  int unsigned fiducial_resets;
+
+  // Cycles after the fiducial for each reset that meets one
+  int unsigned meets[$];
+  load_reason_e expected_reason;
+
+  function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
+               bit use_soft_reset, reset_case_e reset_case = ResetLoadAndRecord);
     super.new(tb, apb, memory, scoreboard);
     this.use_soft_reset = use_soft_reset;
+    this.reset_case = reset_case;
     name = use_soft_reset ? "soft_reset" : "hard_reset";
+    if (reset_case == ResetOnFiducial) name = {name, "_fiducial"};
     seconds = 3.0;
     minimum_verdicts = 1;
   endfunction
 
   virtual function void configure();
-    void'(ecg.randomize() with {
-      clean == 1;
-      fixed_bpm == 0;
-      mean_rr_ms inside {[450:550]};
-      premature_permille == 0;
-    });
-    memory.set_stalls(50, 20);
+    if (reset_case == ResetLoadAndRecord) begin
+      void'(ecg.randomize() with {
+        clean == 1;
+        fixed_bpm == 0;
+        mean_rr_ms inside {[450:550]};
+        premature_permille == 0;
+      });
+      memory.set_stalls(50, 20);
+      return;
+    end
+
+    // A learning period of 768 ticks has 384 settled ticks, more than the RR plus the energy rise
+    begin
+      real apexes[$];
+      rbl_ecg_source::beat_class_e kinds[$];
+      void'(ecg.randomize() with {
+        clean_pick == 0;
+        r_amplitude_uv inside {[1400:2000]};
+        fixed_bpm == 0;
+      });
+      learn_ticks = 768;
+      for (real t = 0.25; t < 20.0; t += beat_rr) begin
+        apexes.push_back(t);
+        kinds.push_back(rbl_ecg_source::BeatNormal);
+      end
+      script_beats(apexes, kinds);
+      memory.set_stalls(20, 6);
+    end
   endfunction
 
   // Wait for a bus phase to be under way, with a cycle limit
@@ -41,6 +87,48 @@ class rbl_test_resets extends rbl_test_base;
     if (waited >= 40000000) scoreboard.fail("test", "no write burst to interrupt");
   endtask
 
+  // Wait a number of cycles without a wake-up on every edge
+  task wait_cycles(longint cycles);
+    if (cycles > 0) #(Period * cycles);
+  endtask
+
+  // Step to just after the tb_top monitor of the next falling edge
+  task next_cycle();
+    @(negedge tb.clk_i);
+    #1ns;
+  endtask
+
+  // One read whose setup phase starts at the next clock edge, checked for pready in its first access cycle
+  task exact_read(string register, output logic [31:0] data);
+    apb_req_t request = '0;
+    int unsigned waited = 0;
+    request.paddr = apb.address_of(register);
+    request.psel = 1'b1;
+    apb.vif.driver_cb.req <= request;
+    @(apb.vif.driver_cb);
+    request.penable = 1'b1;
+    apb.vif.driver_cb.req <= request;
+    @(apb.vif.driver_cb);
+    @(apb.vif.driver_cb);
+    while (apb.vif.driver_cb.rsp.pready !== 1'b1 && waited < 64) begin
+      waited++;
+      @(apb.vif.driver_cb);
+    end
+    data = apb.vif.driver_cb.rsp.prdata;
+    apb.vif.driver_cb.req <= '0;
+    if (waited != 0 || apb.vif.driver_cb.rsp.pslverr !== 1'b0)
+      scoreboard.fail("reset", $sformatf("read of %s after the reset took %0d wait cycles, pslverr %b", register, waited,
+                                         apb.vif.driver_cb.rsp.pslverr));
+  endtask
+
+  task expect_read(string register, logic [31:0] expected, logic [31:0] mask = 32'hFFFF_FFFF);
+    logic [31:0] data;
+    exact_read(register, data);
+    $display("test %s: %s reads 0x%08x", name, register, data);
+    if ((data & mask) != (expected & mask))
+      scoreboard.fail("reset", $sformatf("%s reads 0x%08x, expected 0x%08x under mask 0x%08x", register, data, expected, mask));
+  endtask
+
   // Access the registers in the first cycle the reset allows
   task first_access();
     logic [31:0] data;
@@ -48,6 +136,31 @@ class rbl_test_resets extends rbl_test_base;
     apb.read(apb.address_of("ID"), data, error);
     $display("test %s: first access after reset reads ID 0x%08x%s", name, data, error ? " with pslverr" : "");
     if (error || data != 32'h5242_4C01) scoreboard.fail("reset", $sformatf("first access after reset read 0x%08x, error %0d", data, error));
+  endtask
+
+  // Release rst_ni and start a read in the first cycle after the two quiet cycles
+  task release_hard_reset();
+    tb.rst_n = 1;
+    tb.memory_rst_n = 1;
+    next_cycle();
+    next_cycle();
+    $display("test %s: rst_ni released, reading in the first cycle after reset at cycle %0d", name, tb.cycle + 1);
+    expect_read("ID", 32'h5242_4C01);
+    expect_read("STATUS", 32'h0);
+    expect_read("IRQ_STATUS", 32'h0);
+    expect_read("PAUSE", 32'd2000);
+    expect_read("LEARN_TICKS", 32'd2560);
+  endtask
+
+  // Assert rst_ni with the memory port, a few ns after a falling edge
+  task assert_hard_reset(int unsigned cycles = 4);
+    #10ns;
+    $display("test %s: rst_ni asserted at cycle %0d", name, tb.cycle);
+    tb.rst_n = 0;
+    tb.memory_rst_n = 0;
+    wait_cycles(cycles);
+    @(negedge tb.clk_i);
+    #10ns;
   endtask
 
   task soft_reset_now();
@@ -64,18 +177,151 @@ class rbl_test_resets extends rbl_test_base;
     if (polls >= 100000) scoreboard.fail("reset", "use_soft_reset reset never cleared the units");
   endtask
 
+  // Start a soft reset from the current cycle and return in the cycle after the clear
+  task soft_reset_exact(bit run, output longint delay);
+    bit error;
+    bit written = 0;
+    longint start = tb.cycle;
+    clears_before = scoreboard.clears;
+    fork
+      begin
+        apb.write(apb.address_of("CTRL"), {30'd0, 1'b1, run}, error);
+        written = 1;
+      end
+    join_none
+    while (!dut_cleared && tb.cycle - start < 100000) next_cycle();
+    delay = tb.cycle - start;
+    if (!dut_cleared) scoreboard.fail("reset", "the soft reset never cleared the units");
+    $display("test %s: soft reset written from cycle %0d, units cleared in cycle %0d", name, start, tb.cycle);
+
+    // Registers in the first cycle after the clear
+    expect_read("STATUS", 32'h0, 32'h1);
+    expect_read("IRQ_STATUS", 32'h400, 32'h400);
+    expect_read("CTRL", {31'd0, run});
+    expect_read("LEARN_TICKS", learn_ticks);
+    expect_read("PAUSE", pause_ticks);
+    while (!written) next_cycle();
+    if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
+  endtask
+
   // The clear pulse as the scoreboard saw it
   function bit dut_cleared();
     return scoreboard.clears != clears_before;
   endfunction
 
-  int unsigned clears_before;
+  // Wait for the next tick strobe on the tick bus and return its cycle
+  task wait_tick(output longint strobe);
+    int unsigned seen = scoreboard.ticks;
+    int unsigned hard_resets = scoreboard.hard_resets;
+    while (scoreboard.ticks == seen && scoreboard.hard_resets == hard_resets) next_cycle();
+    strobe = tb.cycle;
+  endtask
+
+  // Wait for a tick whose work reports a fiducial, and return the cycle the fiducial is presented in
+  task wait_fiducial_tick(output longint presented, input longint limit_ticks = 4000);
+    longint strobe;
+    int unsigned lead = 0;
+    presented = -1;
+    wait_tick(strobe);
+    for (longint n = 0; n < limit_ticks; n++) begin
+      // A fiducial that the model holds soon after the strobe belongs to this tick's work
+      for (lead = 0; lead < 24 && scoreboard.signal.fiducial_queue.size() == 0; lead++) next_cycle();
+      if (scoreboard.signal.fiducial_queue.size() > 0) break;
+      wait_cycles(CyclesPerTick - 30);
+      wait_tick(strobe);
+    end
+    if (scoreboard.signal.fiducial_queue.size() == 0) begin
+      scoreboard.fail("test", "no fiducial to meet");
+      return;
+    end
+
+    // Learn the strobe-to-fiducial distance on the first beat
+    if (fiducial_offset < 0) begin
+      int unsigned seen = scoreboard.fiducials;
+      while (scoreboard.fiducials == seen && tb.cycle - strobe < CyclesPerTick) next_cycle();
+      fiducial_offset = tb.cycle - strobe;
+      $display("test %s: fiducial presented %0d cycles after its tick strobe, model %0d cycles after it", name,
+               fiducial_offset, lead);
+      presented = -1;
+      return;
+    end
+    presented = strobe + fiducial_offset;
+  endtask
+
+  // A reset that meets a fiducial: rst_ni in its cycle, or the soft reset clear in its cycle or one after
+  task reset_on_fiducial(int unsigned extra_cycles);
+    longint presented = -1;
+    tick_t fiducial_tick;
+    if (use_soft_reset) write_register("IRQ_STATUS", 32'h400);
+    while (presented < 0 && scoreboard.errors == 0) wait_fiducial_tick(presented);
+    if (presented < 0) return;
+    fiducial_tick = scoreboard.signal.fiducial_queue[0].tick;
+    if (use_soft_reset) begin
+      longint start = presented + extra_cycles - clear_delay;
+      longint delay;
+      if (start <= tb.cycle) begin
+        scoreboard.fail("test", $sformatf("a soft reset %0d cycles long cannot reach the fiducial", clear_delay));
+        return;
+      end
+      wait_cycles(start - tb.cycle);
+      $display("test %s: clear due in cycle %0d, fiducial %0d presented in cycle %0d", name,
+               start + clear_delay, fiducial_tick, presented);
+      soft_reset_exact(1, delay);
+      if (delay != clear_delay) scoreboard.fail("test", $sformatf("soft reset took %0d cycles, %0d before", delay, clear_delay));
+    end else begin
+      wait_cycles(presented - tb.cycle);
+      $display("test %s: fiducial %0d presented in cycle %0d", name, fiducial_tick, tb.cycle);
+      assert_hard_reset();
+      release_hard_reset();
+      setup();
+      load_model(random_model(16'h0712, 24, 24, 5), 1, 0, expected_reason);
+      set_run(1);
+    end
+    fiducial_resets++;
+  endtask
+
+  // Resets alone and on fiducials, each followed by beats and verdicts
+  task fiducial_scenario();
+    int unsigned verdicts;
+
+    // The reset alone, before any traffic
+    next_cycle();
+    $display("test %s: %s reset with nothing in flight", name, use_soft_reset ? "soft" : "hard");
+    if (use_soft_reset) soft_reset_exact(0, clear_delay);
+    else begin
+      assert_hard_reset();
+      release_hard_reset();
+      setup();
+    end
+
+    // Beats under a model, then a reset that meets a fiducial, then beats again
+    load_model(random_model(16'h0711, 24, 24, 5), 1, 0, expected_reason);
+    set_run(1);
+    foreach (meets[m]) begin
+      while (fiducial_offset < 0 && scoreboard.errors == 0) begin
+        longint presented;
+        wait_fiducial_tick(presented);
+      end
+      reset_on_fiducial(meets[m]);
+      verdicts = scoreboard.verdicts;
+      while (scoreboard.verdicts < verdicts + 2 && scoreboard.errors == 0 && ecg_time() < 18.0) #1ms;
+      $display("test %s: %0d verdicts after the reset on a fiducial", name, scoreboard.verdicts - verdicts);
+    end
+  endtask
 
   virtual task scenario();
     load_reason_e expected;
-    rbl_image_builder big = random_model(16'h0701, 64, 64, 6);
+    rbl_image_builder big;
+
+    if (reset_case == ResetOnFiducial) begin
+      meets = use_soft_reset ? '{0, 1} : '{0};
+      minimum_verdicts = 2 * meets.size();
+      fiducial_scenario();
+      return;
+    end
 
     // A reset in the middle of a model load
+    big = random_model(16'h0701, 64, 64, 6);
     load_model(big, 0, 0, expected);
     wait_for_read();
     if (use_soft_reset) begin
@@ -103,5 +349,13 @@ class rbl_test_resets extends rbl_test_base;
     end
     run_for(seconds);
   endtask
+
+  virtual function bit extra_checks();
+    if (reset_case != ResetOnFiducial) return 1;
+    $display("test %s: %0d resets on a fiducial, %0d verdicts, fiducial %0d cycles after its tick strobe", name,
+             fiducial_resets, scoreboard.verdicts, fiducial_offset);
+    if (use_soft_reset) $display("test %s: clear %0d cycles after the CTRL write starts", name, clear_delay);
+    return fiducial_resets == meets.size();
+  endfunction
 
 endclass

@@ -19,6 +19,7 @@ module tb_top;
   rbl_apb_driver apb;
   rbl_axi_memory memory;
   rbl_scoreboard scoreboard;
+  rbl_coverage coverage;
   rbl_test_base test;
 
   // Clock and cycle count
@@ -97,6 +98,7 @@ module tb_top;
 
     // Resets
     if (tb.rst_n !== 1'b1) begin
+      if (!in_reset && coverage != null) coverage.hard_reset();
       if (!in_reset) scoreboard.hard_reset();
 
       // Outputs settle in the cycle after rst_ni falls, so check from then on
@@ -161,6 +163,16 @@ module tb_top;
       if (tb.rsync === 1'b1 && rsync_seen !== 1'b1) scoreboard.rsync_cycles.push_back(cycle);
       rsync_seen = tb.rsync;
 
+      // Test plan cover points
+      if (coverage != null)
+        coverage.sample_cycle(dut.reg2hw, dut.hw2reg, dut.u_signal_quality.tick_valid_o, dut.u_signal_quality.tick_o,
+                              dut.u_qrs_detector.fiducial_valid_o, dut.u_qrs_detector.fiducial_o,
+                              dut.u_tree_engine.alloc_valid_i, dut.u_tree_engine.alloc_i, dut.u_tree_engine.post_valid_i,
+                              dut.u_tree_engine.post_i, dut.u_tree_engine.verdict_valid_o, dut.u_tree_engine.verdict_o,
+                              dut.u_beat_tracker.beat_valid_o, dut.u_beat_tracker.beat_o, dut.lift_done_valid,
+                              dut.lift_done_tick, dut.model_accepted, dut.model_rejected,
+                              dut.u_pacer_detector.mark_valid_o, dut.u_pacer_detector.mark_o);
+
       // Bus activity counts as progress
       if (apb_if.rsp.pready || (axi_if.req.r_ready && axi_if.rsp.r_valid) || (axi_if.req.w_valid && axi_if.rsp.w_ready))
         scoreboard.advance();
@@ -184,6 +196,7 @@ module tb_top;
     memory.write_outstanding_max = DefaultCfg.WriteBursts;
     memory.read_outstanding_max = DefaultCfg.ReadBursts;
     scoreboard = new(memory);
+    coverage = new(scoreboard, memory);
     case (name)
       "smoke": begin
         rbl_test_smoke smoke;
@@ -233,6 +246,11 @@ module tb_top;
                      name == "budget_edge" ? rbl_test_budget::BudgetEdge : rbl_test_budget::BudgetRandom);
         test = budget;
       end
+      "learn_short", "learn_write": begin
+        rbl_test_learn learn;
+        learn = new(tb, apb, memory, scoreboard, name == "learn_short" ? rbl_test_learn::LearnShort : rbl_test_learn::LearnWrite);
+        test = learn;
+      end
       "hard_reset", "soft_reset": begin
         rbl_test_resets resets;
         resets = new(tb, apb, memory, scoreboard, name == "soft_reset");
@@ -240,6 +258,7 @@ module tb_top;
       end
       default: begin
         test = rbl_test_records::create(name, tb, apb, memory, scoreboard);
+        if (test == null) test = rbl_closure_tests::create(name, tb, apb, memory, scoreboard);
         if (test == null) begin
           $display("TEST FAILED: unknown test %s", name);
           $finish;

@@ -1,0 +1,590 @@
+Test plan
+=========
+
+Roblin-ECG is verified at two levels. Unit testbenches run the hardest units
+against models written from their pages, and the top-level testbench
+(``tb_top``) drives the modulator inputs, APB and an AXI memory with random
+stalls and error responses. The top-level scoreboard compares every message at
+the probe points of the design page, every record in memory and every load
+result with the transaction-level reference model, and fails any verdict
+later than 256 cycles after its beat's last feature.
+
+Running the tests
+-----------------
+
+``make test`` runs every list in ``dv/lists``. The top-level tests are listed
+in ``dv/lists/top.txt`` and ``dv/lists/top_closure.txt``. You can run one of
+them on its own with
+
+::
+
+   make sim TB=tb_top BUILD=build ARGS=+test=hard_reset_fiducial
+
+A test prints its steps as it runs and ends with ``TEST PASSED`` or
+``TEST FAILED``. A test named in ``dv/known_failures.txt`` is listed in the
+known issues and still runs.
+
+The reset, loader and beats-in-flight tests set ``LEARN_TICKS`` to 768 and
+place beats 240 or 300 ms apart from the start of the record. The 384 settled
+learning ticks then always hold a complex and the rise of its energy, so the
+first verdict comes about one second into the record and again about one
+second after every reset.
+
+Cover points
+------------
+
+The cover points are the covergroups of the class ``rbl_coverage`` in the
+top-level environment. The class is sampled in every clock cycle outside
+``rst_ni``, after the scoreboard has seen the same cycle, from the probe
+points, the ``reg2hw`` and ``hw2reg`` structs of the register block, the AXI
+memory model and the reference model. A hard reset is sampled in the first
+cycle the testbench sees ``rst_ni`` low, and a soft reset when its drain
+starts. ``make coverage`` builds the testbench with ``--coverage-user``,
+merges the counts of every test and lists every bin with its count. A bin
+without a hit fails. Every bin is a plain bin or a plain cross, because
+Verilator ignores ``binsof``. The full-FIFO cover properties of the RTL are
+listed by the same report.
+
+Corner cases of the requirements
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Bin
+     - Hit when
+     - Tests
+   * - ``cg_swap.window.accepted_in_window``
+     - a pending model becomes active, and it was accepted while an allocated beat's window was still open
+     - ``top_swap``, ``top_budget_edge``
+   * - ``cg_swap.older.beat_in_flight``
+     - a pending model becomes active while an older beat is still in flight under the previous model
+     - ``top_swap``, ``top_budget_edge``, ``top_budget_random``, ``top_pvc_pause_swap``
+   * - ``cg_in_flight.rr240.two_in_flight``
+     - an allocation leaves two beats in flight, with the fiducial at most 260 ticks after the previous one
+     - ``top_rr240``, ``top_budget_edge``, ``top_snippet_rr240``
+   * - ``cg_beat.pause.post_rr_timeout``
+     - a beat record carries the pause flag, so its post-RR timed out
+     - ``top_pause``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+   * - ``cg_pacer.qrs.spike_on_qrs``
+     - a fiducial carries the pacer flag, so a blanking window touches its fit points or confirmation span
+     - ``top_pacer_corners``
+   * - ``cg_pacer.refractory.spike_in_refractory``
+     - a pacer mark falls within the refractory period after a fiducial
+     - ``top_pacer_corners``
+   * - ``cg_beat.lead_off.lead_off_in_window``
+     - a beat record shows lead-off on a lead whose lead-off started inside the beat's window
+     - ``top_lead_off_window``
+
+Beats and verdicts
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Bin
+     - Hit when
+     - Tests
+   * - ``cg_verdict.beat_class.normal``, ``supraventricular``, ``ventricular``, ``fusion``, ``unclassifiable``
+     - a verdict under a model has that class
+     - ``top_random_models``, ``top_budget_random``, ``top_events_runs``
+   * - ``cg_verdict.without_model.no_model``
+     - a verdict carries the no-model flag
+     - ``top_events_pause_none``
+   * - ``cg_verdict.cycles.short_walk``, ``long_walk``
+     - a verdict under a model comes 0 to 127, or 128 to 256, cycles after the beat's last post
+     - ``top_random_models`` for the first, ``top_budget_edge`` for both
+   * - ``cg_verdict.edge_cycles.near_budget``
+     - a verdict under a model accepted at exactly the budget comes 192 to 256 cycles after the beat's last post
+     - ``top_budget_edge``
+   * - ``cg_in_flight.beats.one``, ``two``
+     - an allocation leaves one or two beats in flight
+     - every test with beats, ``top_rr240``
+   * - ``cg_beat.search_back.search_back``
+     - a beat record carries the search-back flag
+     - ``top_missed_beat``, ``top_pvc_pause_swap``
+   * - ``cg_beat.paced.paced``
+     - a beat record carries the pacer flag
+     - ``top_pacer_corners``
+
+Records and rings
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Bin
+     - Hit when
+     - Tests
+   * - ``cg_event.kinds.heart_rate``
+     - a heart-rate event record is written to the event ring
+     - ``top_events_rate_60``, ``top_records_random``
+   * - ``cg_event.kinds.pause``
+     - a pause event record is written
+     - ``top_events_pause_model``, ``top_records_random``
+   * - ``cg_event.kinds.ventricular_run``
+     - a ventricular-run event record is written
+     - ``top_events_runs``
+   * - ``cg_event.kinds.bigeminy``
+     - a bigeminy event record is written
+     - ``top_events_bigeminy``
+   * - ``cg_event.kinds.pacer``
+     - a pacer event record is written
+     - ``top_events_pacer``
+   * - ``cg_ring.ring_x_outcome``, all six bins
+     - ``RING_DROPS`` or ``RING_FAILED`` of the beat, event or snippet ring counts up
+     - ``top_records_busy``
+
+Model loads
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Bin
+     - Hit when
+     - Tests
+   * - ``cg_load.result.accepted``
+     - a load is accepted
+     - every test that loads a model
+   * - ``cg_load.result.read_error`` to ``over_budget``, eleven bins
+     - a load ends with reasons 1 to 11 of the model image page
+     - ``top_load_rejects``, and ``top_swap`` for the CRC and the read error
+   * - ``cg_load.result.aborted``
+     - a soft reset ends a load
+     - ``top_soft_reset``
+
+Resets
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Bin
+     - Hit when
+     - Tests
+   * - ``cg_reset.kind_x_alone``, hard and soft
+     - a reset finds no load, no AXI burst and no beat in flight
+     - ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``
+   * - ``cg_reset.kind_x_load``, hard and soft
+     - a reset finds a model load running or a read burst open
+     - ``top_hard_reset``, ``top_soft_reset``
+   * - ``cg_reset.kind_x_beat_burst``, hard and soft
+     - a reset finds a write burst of the beat ring open
+     - ``top_hard_reset``, ``top_soft_reset``
+   * - ``cg_reset.kind_x_snippet_burst``, hard and soft
+     - a reset finds a write burst of the snippet ring open
+     - ``top_hard_reset_snippet``, ``top_records_busy``
+   * - ``cg_reset.kind_x_window``, hard and soft
+     - a reset finds an allocated beat whose window is still open
+     - ``top_hard_reset_snippet``, ``top_hard_reset``, ``top_soft_reset``
+   * - ``cg_reset_fiducial.meets.hard_reset_on_fiducial``
+     - ``rst_ni`` falls in the cycle in which the detector presents a fiducial
+     - ``top_hard_reset_fiducial``
+   * - ``cg_reset_fiducial.meets.clear_on_fiducial``, ``clear_after_fiducial``
+     - the soft reset clear comes in the cycle of a fiducial, or in the cycle after it
+     - ``top_soft_reset_fiducial``
+
+Conditioning
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Bin
+     - Hit when
+     - Tests
+   * - ``cg_filter.setting``, all eight bins
+     - a commit takes effect with that high-pass, notch and low-pass selection
+     - ``top_filter_settings``
+   * - ``cg_filter.hp_bypass``, ``notch_bypass``, ``lp_bypass``
+     - a commit takes effect with that section bypassed
+     - ``top_filter_settings``
+   * - ``cg_filter.coefficients.edited``
+     - a commit takes effect after a coefficient write that followed the last ``COND_SELECT`` write
+     - ``top_filter_settings``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Corner case
+     - Top-level tests
+     - Unit tests
+   * - A model swap while a beat window is open
+     - ``top_swap`` (the accept lands inside the newest beat's window), ``top_budget_edge`` and ``top_budget_random`` (swaps at 240 ms RR with AXI stalls), ``top_pvc_pause_swap``
+     - ``tree_swap``, ``tracker_no_model``
+   * - 240 ms RR, which puts three beats in flight while post-RR is pending
+     - ``top_inflight``, ``top_rr240``, ``top_budget_edge``, ``top_snippet_rr240``, with two beats in flight at most (see below)
+     - ``tracker_rr240`` (three beats in flight with post-RR pending), ``tree_latency`` (an older beat's post-RR and a newer beat's catch-up in one tick at the budget edge)
+   * - A pause that forces the post-RR timeout
+     - ``top_pause``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - ``tracker_pause``, ``qrs_true_pause``, ``rhythm_pause``
+   * - A pacer spike inside the QRS blanking window
+     - ``top_pacer_corners``
+     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``
+   * - Lead-off in the middle of a window
+     - ``top_lead_off_window`` (a known failure on a false detection after the lead returns, while the lead-off in the mask and the verdict are checked)
+     - ``tracker_lead_off``, ``qrs_lead_off``
+
+At the top level no legitimate input puts three beats in flight. A beat's
+static features are final by 221 ticks after its fiducial and its window is
+complete by 159 ticks after it. Its post-RR is posted in the work of the next
+allocation, which comes at least 232 ticks after the fiducial, and its verdict
+follows within 256 cycles. Records have no backpressure, so the beat leaves
+in the tick of the next allocation, while the allocation after that comes at
+least 396 ticks after its fiducial. A late search-back beat gives the older
+beat its post-RR in the same way. ``top_inflight`` runs beats 240 ms apart
+under a budget-edge model whose last descriptor is an approximation at
+window position 255, with AXI stalls on 60 % of the cycles. It counts the
+beats in flight as allocations less beat records, fails on three and checks
+that every allocation but the first finds two, and that the older beat's
+record follows within 1,281 cycles (the tick work, the verdict budget and one
+cycle). The three-slot case is covered by ``tracker_rr240``, whose stand-in
+tree engine delays the verdicts, and by ``tree_latency``.
+
+Resets
+------
+
+The Reset and Soft reset sections of the interface page specify ``rst_ni``,
+the soft reset and the outputs in and after each. Each reset is tested alone, in the middle of each kind of
+traffic and with an APB access whose setup phase is in the first cycle the
+reset allows, which for ``rst_ni`` is the third cycle after it rises and for
+the soft reset the cycle after the clear. The access must complete with
+``pready`` in its first access cycle. After every reset the test runs on until
+new verdicts arrive, and every message, record and load result is compared
+with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 35 25
+
+   * - Test
+     - Reset
+     - Traffic cut
+     - Checked after the reset
+   * - ``top_hard_reset``
+     - ``rst_ni``
+     - a model load in its read bursts, then a beat record burst with a window open
+     - ``ID`` in the first access, loads and beats after a new setup
+   * - ``top_soft_reset``
+     - soft
+     - a model load (aborted with reason 12), then a beat record burst
+     - ``ID`` in the first access, the active model kept, beats after the drain
+   * - ``top_hard_reset_fiducial``
+     - ``rst_ni``
+     - nothing, then a fiducial in the cycle ``rst_ni`` falls
+     - ``ID``, ``STATUS``, ``IRQ_STATUS``, ``PAUSE`` and ``LEARN_TICKS`` at their reset values from the first cycle after each reset, two verdicts after the reset on the fiducial
+   * - ``top_soft_reset_fiducial``
+     - soft
+     - nothing, then the clear in the cycle of a fiducial, then the clear in the cycle after a fiducial
+     - ``STATUS`` bit 0 clear, ``IRQ_STATUS`` bit 10 set, ``CTRL``, ``LEARN_TICKS`` and ``PAUSE`` kept, from the first cycle after each clear, two verdicts after each reset on a fiducial
+   * - ``top_hard_reset_snippet``
+     - ``rst_ni``
+     - a snippet burst with W beats owed, with the next beat's window open
+     - every record of the three rings after a new setup, with drops and failed records accounted for
+   * - ``top_records_busy``
+     - soft
+     - a snippet burst, with error responses and full rings before it
+     - owed W beats sent with zero strobes, every record and counter of the three rings
+
+The detector learns again after every reset, so the top level cannot present
+a fiducial in the first cycle after one. The tests above place the reset on
+the fiducial instead, and ``tracker_clear`` gives the beat tracker a fiducial
+in the first cycle after ``clear_i`` and after ``rst_ni``. The unit tests
+``regs_reset_mid_access``, ``regs_soft_reset``, ``record_writer_drain``,
+``record_writer_reset``, ``tree_drain_clear``, ``tree_reset``,
+``lifting_clear``, ``cond_clear``, ``cond_reset``, ``qrs_clear``,
+``qrs_reset``, ``rhythm_clear`` and ``rhythm_reset`` cover each unit's reset
+and clear.
+
+Top-level tests
+---------------
+
+``top_rsync_30``, ``top_pacer_record`` and ``top_events_rate_30`` are long
+statistical records, so they run in ``make regress`` with the other long
+records, and ``make test`` keeps the shorter tests of the same targets.
+
+.. list-table:: Signal path and R-sync
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``top_smoke``
+     - a random record end to end with a small model, every message compared
+   * - ``top_learn_short``, ``top_learn_write``
+     - a short ``LEARN_TICKS`` over a known beat, and a write during learning, with the first verdict as the model gives it
+   * - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
+     - R-sync latency and jitter from the modulator input at 30 to 240 bpm (known failures on the jitter across complex shapes)
+   * - ``top_filter_settings``
+     - the eight high-pass, notch and low-pass settings, each section bypassed, all three bypassed and an edited coefficient, each committed 40 ticks and compared sample by sample
+   * - ``top_pacer_corners``
+     - pacer spikes before, on and after R waves and in the refractory period
+   * - ``top_pacer_record``
+     - a paced record through the real pacer path, marks counted in ``PACER_COUNT`` (known failure on the detection statistics)
+   * - ``top_lead_off_window``
+     - lead-off for 60 ms inside a beat's window (known failure on a false detection after the lead returns)
+
+.. list-table:: Beat path and models
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``top_random_models``
+     - random accepted models of every size
+   * - ``top_swap``
+     - a load accepted inside a beat's window, a load that clears a pending bank, a CRC failure and a read error
+   * - ``top_load_rejects``
+     - every reject reason from 1 to 11, each with ``MODEL_STATUS`` read back, then the last good model in use
+   * - ``top_early_window``
+     - the earliest window placement, with catch-up posts
+   * - ``top_rr240``, ``top_pause``, ``top_missed_beat``, ``top_pvc_pause_swap``
+     - 240 ms RR, a pause past the pause length, a beat that only search-back finds, and a premature ventricular beat with a pause and a swap
+   * - ``top_budget_edge``, ``top_budget_random``
+     - models at exactly the verdict budget and random models, swapped back and forth at 240 ms RR under AXI stalls
+   * - ``top_inflight``
+     - beats in flight at 240 ms RR under a budget-edge model with the latest static feature and heavy AXI stalls
+
+.. list-table:: Records and events
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - a pause event with a model that reads post-RR, one that does not, and no model
+   * - ``top_events_runs``, ``top_events_bigeminy``
+     - ventricular runs of several lengths and bigeminy
+   * - ``top_events_rate_30``, ``top_events_rate_60``, ``top_events_rate_120``, ``top_events_rate_240``
+     - heart-rate events and ``HEART_RATE`` at four rates
+   * - ``top_events_pacer``
+     - one pacer event record per pacer mark, with beat events disabled
+   * - ``top_records_random``
+     - random classes and RR with a pause, a run and snippet requests
+   * - ``top_snippet_stall``, ``top_snippet_overtaken``, ``top_snippet_rr240``
+     - WREADY held low inside snippet bursts, a snippet overtaken by the history, snippets at 240 ms RR
+   * - ``top_records_busy``
+     - error responses and drops on every ring, then a soft reset inside a snippet burst
+
+Unit tests
+----------
+
+Each unit page lists its tests with their stimulus. ``make test`` runs the
+lists in ``dv/lists``, and ``make regress`` also runs the long statistical
+records of ``dv/lists/regress``, named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 40 18
+
+   * - Unit
+     - Cases
+     - Tests in ``make test``
+     - Tests in ``make regress`` only
+   * - Registers
+     - the register map, access rules, pulses, timebase, interrupts and soft reset
+     - ``regs_reset``, ``regs_access``, ``regs_errors``, ``regs_pulses``, ``regs_timebase``, ``regs_irq``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``regs_learn_ticks``, ``regs_all_seed7``, ``regs_header``
+     - none
+   * - Decimator
+     - CIC and FIR response, saturation, run and clear, timing branch
+     - ``decimator_saturation``, ``decimator_sine``, ``decimator_random``, ``decimator_stopband``, ``decimator_run_clear``, ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``decimator_timing_switch``
+     - none
+   * - Pacer detector
+     - pulse widths and sizes, noise and bursts, windows, lead-off, register controls
+     - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``
+     - none
+   * - Conditioning engine
+     - every setting against a double-precision model, commits, clear and reset
+     - ``cond_random``, ``cond_ecg``, ``cond_step``, ``cond_settings``, ``cond_commits``, ``cond_commit_edge``, ``cond_clear``, ``cond_reset``, ``cond_spacing``, ``cond_saturation``
+     - none
+   * - Signal quality
+     - lead-off, saturation, flat line and noise flags
+     - ``signal_quality_lead_off``, ``signal_quality_saturation``, ``signal_quality_flat``, ``signal_quality_noise``, ``signal_quality_clean_ecg``, ``signal_quality_random``
+     - none
+   * - QRS detector
+     - detection statistics, apex timing, pauses and search-back, leads, blanking, paced records, settings, clear and reset
+     - ``qrs_smoke``, ``qrs_stats_mixed_short``, ``qrs_stats_fast_short``, ``qrs_stats_slow_short``, ``qrs_stats_diagnostic_short``, ``qrs_stats_noisy_short``, ``qrs_stats_dense_short``, ``qrs_broad_premature``, ``qrs_broad_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_pause_inside``, ``qrs_pause_inside_weak``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``qrs_slow_search_back``, ``qrs_cold_30bpm``, ``qrs_rr240``, ``qrs_lead_off``, ``qrs_lead_enable``, ``qrs_lead_return``, ``qrs_blank``, ``qrs_pacer_spikes``, ``qrs_stats_paced_short``, ``qrs_clear``, ``qrs_reset``, ``qrs_learn_flat``, ``qrs_settings_low``, ``qrs_settings_high``, ``qrs_settings_change``, ``qrs_spacing``, ``qrs_clean_30bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_min_delay``, ``qrs_mains_change``, ``qrs_learn_restart``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``qrs_blank_on_r``, ``qrs_polarity_mode``, ``qrs_learn_quiet_30bpm``, ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_energy_spread``, ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_wide_large``, ``qrs_pacer_no_capture``, ``qrs_pacer_weak_paced``, ``qrs_pacer_learning``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_clear``, ``qrs_pacer_lead_off``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_negative_tail``
+     - ``qrs_stats_mixed``, ``qrs_stats_fast``, ``qrs_stats_slow``, ``qrs_stats_diagnostic``, ``qrs_stats_noisy``, ``qrs_stats_dense``, ``qrs_stats_paced``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_pacer_mixed``
+   * - QRS detector learning
+     - the learning length, writes during learning, the clamp
+     - ``qrs_learn_default``, ``qrs_learn_short``, ``qrs_learn_longest``, ``qrs_learn_no_complex``, ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``qrs_learn_write_restart``, ``qrs_learn_clamp``, ``qrs_learn_clamp_edge``, ``qrs_learn_clamp_write``
+     - none
+   * - Signal model and signal path
+     - the signal path model against the unit models, and the RTL signal path against it
+     - ``signal_model_modulator``, ``signal_model_ecg_source``, ``signal_model_ecg_mixed``, ``signal_model_decimator``, ``signal_model_timing_branch``, ``signal_model_pacer``, ``signal_model_cond``, ``signal_model_quality``, ``signal_model_qrs``, ``signal_model_qrs_noisy``, ``signal_model_timing``, ``signal_model_chain``, ``signal_model_apb``, ``signal_model_pacer_chain_short``, ``signal_path_ecg``, ``signal_path_commit``, ``signal_path_clear``, ``signal_path_run``, ``signal_path_lead_off``, ``signal_path_quality``, ``signal_path_detector``
+     - ``signal_model_rsync``, ``signal_model_pacer_chain``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``signal_path_rsync_select_07``, ``signal_path_rsync_min_delay``, ``signal_path_mains_change``, ``signal_path_paced_a``, ``signal_path_paced_b``, ``signal_path_pacer_false``, ``signal_path_pacer_false_b``
+   * - Lifting engine
+     - in-place lifting, exact reconstruction, clear, snippet reads
+     - ``lifting_random``, ``lifting_full_scale``, ``lifting_inverse``, ``lifting_clear``, ``lifting_snippet_reader``
+     - none
+   * - Beat tracker
+     - features, slots, post-RR, search-back, lead-off, clear
+     - ``tracker_basic``, ``tracker_rr240``, ``tracker_pause``, ``tracker_search_back``, ``tracker_lead_off``, ``tracker_no_model``, ``tracker_clear``, ``tracker_random``
+     - none
+   * - Tree engine and model store
+     - walks, the verdict budget, malformed images, reloads, swaps, drain, clear and reset
+     - ``tree_no_model``, ``tree_basic``, ``tree_random``, ``tree_random_seed2``, ``tree_random_seed3``, ``tree_budget_edge``, ``tree_latency``, ``tree_malformed``, ``tree_large``, ``tree_reload``, ``tree_swap``, ``tree_drain_clear``, ``tree_reset``
+     - none
+   * - Beat model
+     - the beat path model's own parts
+     - ``beat_model_crc``, ``beat_model_image``, ``beat_model_tree``, ``beat_model_lifting``, ``beat_model_feature``, ``beat_model_ring``, ``beat_model_axi_memory``
+     - none
+   * - Rhythm unit
+     - pause, runs, bigeminy, heart rate, pacer events, FIFO, clear and reset
+     - ``rhythm_pause``, ``rhythm_runs``, ``rhythm_bigeminy``, ``rhythm_heart_rate``, ``rhythm_interrupts``, ``rhythm_pacer``, ``rhythm_enables``, ``rhythm_clamps``, ``rhythm_fifo_full``, ``rhythm_clear``, ``rhythm_reset``, ``rhythm_long_run``, ``rhythm_drop_saturate``, ``rhythm_random``, ``rhythm_random_seed7``
+     - none
+   * - Record writer
+     - rings, errors, full rings and FIFOs, burst limits, drain, snippets
+     - ``record_writer_basic``, ``record_writer_random``, ``record_writer_random_seed5``, ``record_writer_errors``, ``record_writer_full_ring``, ``record_writer_fifo_full``, ``record_writer_burst_limit_1``, ``record_writer_burst_limit_2``, ``record_writer_burst_clamp_0``, ``record_writer_burst_clamp_9``, ``record_writer_drain``, ``record_writer_drain_seed9``, ``record_writer_enable``, ``record_writer_reset``, ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_busy``, ``record_writer_snippet_drain``, ``record_writer_snippet_enable``
+     - none
+   * - Record model
+     - the rhythm and snippet models against their pages and the rhythm RTL
+     - ``record_model_rate``, ``record_model_patterns``, ``record_model_timing``, ``record_model_snippet``, ``record_model_classifier``, ``record_model_rhythm_rtl``
+     - none
+
+Design review
+-------------
+
+Each row of the design review names the tests that cover its case. The
+top-level tests added for resets, loads and filter commits are named in the
+rows they also cover. A known failure still runs in ``make test`` and is
+listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 54 40
+
+   * - Row
+     - Tests
+     - Known failures among them
+   * - 1
+     - ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
+     - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
+   * - 2
+     - ``tracker_basic``, ``tracker_search_back``, ``top_early_window``, ``tree_malformed``
+     - none
+   * - 3
+     - ``tree_random``, ``tree_latency``
+     - none
+   * - 4
+     - ``qrs_pause_inside``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``tracker_pause``, ``top_pause``, ``top_missed_beat``
+     - none
+   * - 5
+     - ``tree_budget_edge``, ``tree_latency``, ``top_pvc_pause_swap``
+     - none
+   * - 6
+     - ``tree_malformed``, ``top_load_rejects``
+     - none
+   * - 7
+     - ``tree_reload``
+     - none
+   * - 8
+     - ``record_writer_errors``
+     - none
+   * - 9
+     - ``top_hard_reset``, ``top_soft_reset``, ``record_writer_drain``, ``tree_drain_clear``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``, ``top_hard_reset_snippet``, ``top_records_busy``
+     - none
+   * - 10
+     - ``cond_commits``, ``top_filter_settings``
+     - none
+   * - 11
+     - ``lifting_full_scale``, ``lifting_inverse``
+     - none
+   * - 12
+     - ``qrs_slow_search_back``
+     - none
+   * - 13
+     - ``tree_large``
+     - none
+   * - 14
+     - ``decimator_saturation``
+     - none
+   * - 15
+     - ``tracker_no_model``, ``tracker_lead_off``, ``tracker_pause``
+     - none
+   * - 16
+     - ``regs_errors``, ``cond_commit_edge``
+     - none
+   * - 17
+     - ``tree_malformed``, ``top_load_rejects``
+     - none
+   * - 18
+     - ``record_writer_errors``
+     - none
+   * - 19
+     - ``tracker_rr240``
+     - none
+   * - 20
+     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_07``, ``top_rsync_30``, ``top_rsync_240``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``top_rsync_60``, ``top_rsync_120``
+     - ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_07``, ``top_rsync_30``, ``top_rsync_240``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_05``, ``top_rsync_60``, ``top_rsync_120``
+   * - 21
+     - ``qrs_apex_narrow_low_noise``, ``qrs_polarity_mode``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+   * - 22
+     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``, ``top_pacer_corners``
+     - none
+   * - 23
+     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - none
+   * - 24
+     - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``, ``top_snippet_stall``, ``top_snippet_overtaken``
+     - none
+   * - 25
+     - ``qrs_apex_min_delay``, ``signal_path_rsync_min_delay``
+     - ``signal_path_rsync_min_delay``
+   * - 26
+     - ``qrs_mains_change``, ``decimator_timing_switch``, ``signal_path_mains_change``
+     - ``signal_path_mains_change``
+   * - 27
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+   * - 28
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+   * - 29
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+   * - 30
+     - ``qrs_polarity_mode``, ``regs_access``
+     - none
+   * - 31
+     - ``qrs_settings_high``, ``regs_access``
+     - none
+   * - 32
+     - ``qrs_settings_high``, ``qrs_rr240``, ``regs_access``
+     - none
+   * - 33
+     - ``qrs_mains_change``
+     - none
+   * - 34
+     - ``signal_path_pacer_false_b``, ``pacer_muscle``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_noise_pulses``, ``pacer_loud_bursts``
+     - none
+   * - 35
+     - ``pacer_small_pulses``, ``pacer_narrow_pulses``
+     - none
+   * - 36
+     - ``qrs_pacer_clear``, ``qrs_pacer_diastole``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_large_diastole``, ``qrs_pacer_lead_off``, ``qrs_pacer_learning``, ``qrs_pacer_mixed``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_short_diastole``, ``qrs_pacer_spikes``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_weak_paced``, ``qrs_pacer_wide_large``, ``signal_path_paced_a``, ``signal_path_paced_b``
+     - ``qrs_pacer_clear``, ``qrs_pacer_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_large_diastole``, ``qrs_pacer_learning``, ``qrs_pacer_mixed``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_weak_paced``, ``signal_path_paced_a``, ``signal_path_paced_b``
+   * - 37
+     - ``signal_path_rsync_select_00``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``signal_path_rsync_select_07``
+     - ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_07``
+   * - 38
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+     - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
+   * - 39
+     - ``top_lead_off_window``
+     - ``top_lead_off_window``
+   * - 40
+     - ``qrs_energy_spread``, ``qrs_pacer_weak_paced``
+     - ``qrs_energy_spread``, ``qrs_pacer_weak_paced``
