@@ -14,7 +14,8 @@ revised again (pacer pulse excision, a timing signal without the mains
 average, a fit that follows the complex width, and a broad-complex detection
 channel) and reviewed before any RTL (rows 36 to 40). That revision is not
 built yet, so its rows name the tests planned for it, and the known-issues
-page lists them. Every case below held for the plan, and each
+page lists them. The programmable learning length was reviewed the same way
+before its RTL (rows 41 to 45). Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A row whose test does
 not exist yet says so, and the known-issues page lists it.
@@ -228,3 +229,28 @@ not exist yet says so, and the known-issues page lists it.
      - medium
      - A second detection channel matched to broad complexes, with its own learned level and its decision time checked against D.
      - Not built yet. ``qrs_energy_spread`` and ``qrs_pacer_weak_paced`` show the fault (known failures) and will cover the fix at the largest D and the 40 Hz setting.
+   * - 41
+     - ``LEARN_TICKS`` = 512 at 60 bpm: the settled ticks 384 to 511 hold only the first beat's T wave, so the levels are learned from it, and when the QRS energy is below about 6.6 times the T-wave energy every later T wave becomes a fiducial with an R-sync pulse, a record and an RR interval of 300 ms. Every value below 674 misses a complex at 240 bpm.
+     - medium
+     - The floor is 674 ticks (384 left out, 250 ticks of RR at 240 bpm and 40 ticks of energy rise). The detector page gives the rule for a setting (424 ticks plus the longest RR) and states what a learning period without a complex does.
+     - ``regs_learn_ticks`` (clamp and read-back), ``qrs_learn_clamp``, ``qrs_learn_clamp_edge``, ``qrs_learn_clamp_write``, ``qrs_learn_no_complex`` (a P and a T wave taken, against the model)
+   * - 42
+     - The detector bench skipped a fixed 2,600 ticks. With a length of 4,095 it scores beats inside learning as misses, and with a short length it hides the T-wave detections of row 41.
+     - medium
+     - The bench skips each learning period plus 40 ticks.
+     - ``qrs_learn_short``, ``qrs_learn_longest``, ``qrs_learn_no_complex``
+   * - 43
+     - A write of 4,096 (4.096 s) keeps bits 11 to 0, which are zero, so it lands on the floor, the riskiest value, while a clamp to 512..4095 reads as saturating.
+     - low
+     - The register row states the field and the floor only, and bits above 11 are ignored as in every field.
+     - ``regs_learn_ticks`` (a write above the field)
+   * - 44
+     - After a pause expiry that restarts learning at tick T, the text allowed either T or T + 1 as the first learning tick, which moves the end of learning, the anchor and the watermark by one tick.
+     - low
+     - Tick T is processed as a tick past learning and T + 1 is the first learning tick.
+     - ``qrs_learn_write_restart``, ``qrs_learn_restart``
+   * - 45
+     - A write in the cycle the detector samples a tick could not be placed from the ports.
+     - low
+     - The interface page gives the sampling cycle, 121 cycles after the timebase takes the tick's index, and which tick a write applies to.
+     - ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``top_learn_write``

@@ -247,50 +247,40 @@ snippet burst.
 Results
 -------
 
-``make formal`` was run with ``JOBS=2`` on two cores. Ten proofs pass and one
-fails. The whole run took 95 s of CPU time and 103 s of wall time.
+``make formal`` was run with ``JOBS=1`` on one core after the model store
+fix below. All eleven proofs pass, in 91 s of CPU time and 188 s of wall
+time.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
+     - Engine
      - Result
-     - Wall time
-   * - ``tree_engine_order``
+   * - ``tree_engine_order``, ``tree_engine_issue``, ``tree_engine_verdict_bound``
+     - ``abc pdr``
      - proved
-     - 38 s
-   * - ``tree_engine_issue``
-     - proved
-     - 29 s
-   * - ``tree_engine_verdict_bound``
-     - proved
-     - 16 s
    * - ``beat_slots``
+     - ``abc pdr``
      - proved
-     - 18 s
    * - ``model_store``
-     - fails, see below
-     - 11 s
-   * - ``record_writer_records``
+     - k-induction, depth 3
      - proved
-     - 59 s
-   * - ``record_writer_writes``
+   * - ``record_writer_records``, ``record_writer_writes``
+     - k-induction, depth 3
      - proved
-     - 14 s
    * - ``fifo_depth2`` to ``fifo_depth5``
+     - ``abc pdr``
      - proved
-     - 3 to 5 s
 
-The ``model_store`` proof fails on ``valid_o`` with an invalid active bank. A
-bounded run from reset (``smtbmc``, 16 steps) gives the case. A load is
-accepted into bank 1, so bank 1 is pending. Then ``clear_i`` and an
+The ``model_store`` proof first failed, and the failure was a design fault.
+A load is accepted into bank 1, so bank 1 is pending. Then ``clear_i`` and an
 allocation come in the same cycle, which the top level allows because the
 beat tracker's allocation strobe is not masked by ``clear_i``. The allocation
-makes the swap, so bank 1 becomes active with ``valid_o`` high, while the
-clear drops the pending bank through the old ``bank_o`` and marks bank 1
-invalid. The next allocation then names bank 1 with a model, and the tree
-engine reads a bank that is marked invalid. The same harness with allocations
-kept out of ``clear_i`` cycles proves every property.
+made the swap, so bank 1 became active with ``valid_o`` high, while the clear
+dropped the pending bank and marked bank 1 invalid, and the next allocation
+named an invalid bank. A clear now blocks the swap, as the model store page
+states, and the proof passes.
 
 Limits
 ------

@@ -45,9 +45,13 @@ Missed targets and weaknesses
      - The snippet path holds one snippet until its last word is written. A beat chosen meanwhile is dropped and counted in ``RING_DROPS`` of the snippet ring.
 
    * - Test time
-     - The target is ``make test`` in ten minutes on 8 cores and a whole ``.ci/run`` within an hour on 2 cores. The suite needs about 15,000 to 16,000 CPU seconds, of which the top-level tests take about 10,000 (340 to 380 CPU seconds for 4 s of ECG) and the signal path tests about 3,700, so ``make test`` takes about 50 minutes on 8 cores and a 2-core run takes several hours. Two attempts were made. The first gave the long benches C++ ``-O2``, the short ones ``-O0`` or ``-O1``, and built the benches in parallel. The second measured Verilator ``-O3``, ``--x-assign fast``, C++ ``-O3`` and ``--threads 2`` on 2,000,000 cycles of ``top_smoke`` run side by side (2 % or less, and three times slower with threads), and tried clock gates on seven units, which gained 3 % on 3,000,000 cycles because Verilator still evaluates each gated clock on every edge of ``clk_i``. The test runner now starts the longest builds and tests first and runs a bench's tests as soon as it is built. What remains is shorter top-level tests, for example a shorter detector learning period, or a faster top-level simulation.
+     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt at these targets added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The top-level bench still costs about 80 CPU seconds per simulated second (about 110 with coverage), of which the design's assertions take about a fifth, and the 45 top-level tests hold about 130 s of ECG, so the run stays well above 9,000 CPU seconds (see the README for the measured figure).
    * - Three beats in flight at 240 ms RR
-     - At 240 ms RR a beat retires as soon as its post-RR and verdict are in, so at most two beats were in flight in ``top_budget_edge`` and ``top_rr240``. The three-slot case needs a shorter RR than the refractory period allows or a late search-back beat.
+     - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
+   * - Learning restart with the detector armed
+     - After a pause expiry that restarts learning, the armed bit is not cleared, so a complex already under way when the restarted period ends can open a detection at once, with its candidate on the downslope and an R-sync pulse. After a reset it cannot, because the bit starts clear. No test shows it yet.
+   * - Snippet write queue full
+     - The W queue of the record writer's issue stage can never fill with four bursts outstanding, because at most three bursts owe W beats at once, so its cover point is waived in the coverage report.
 
 Checks not run
 --------------
@@ -57,7 +61,5 @@ Checks not run
 
    * - Check
      - Reason
-   * - ``make coverage``, ``make formal``
-     - Not set up yet.
    * - ``make pnr`` and the gate-level run from X
      - Not set up yet. ``make synth`` runs the synthesis and slow-corner timing only.
