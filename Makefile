@@ -46,7 +46,7 @@ TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
 # The top-level testbench takes the whole design, a unit testbench lists its own RTL
 TB_RTL = $(if $(filter tb_top,$(1)),-f rtl/rbl_sim.f,-f rtl/rbl_common.f rtl/models/fakeram7_2048x39.sv)
 
-.PHONY: all lint test regress coverage elab formal mutants synth clean tb sim
+.PHONY: all lint test regress coverage elab formal mutants synth gates pnr clean tb sim
 
 all: lint test elab
 
@@ -99,6 +99,10 @@ mutants:
 # Synthesize the whole design and time it at the slow corner, outside CI
 synth:
 	bash syn/synth.sh $(abspath $(BUILD))/synth
+
+# Check the netlist of make synth from X in Icarus and run one top-level test on it, outside CI
+gates:
+	JOBS=$(JOBS) SEED=$(SEED) bash syn/gates.sh $(abspath $(BUILD))
 
 clean:
 	rm -rf $(BUILD)
