@@ -100,6 +100,10 @@ mutants:
 synth:
 	bash syn/synth.sh $(abspath $(BUILD))/synth
 
+# Lay out one unit, or every unit without UNIT, outside CI: make pnr UNIT=rbl_tree_engine
+pnr:
+	NUM_CORES=$(JOBS) bash syn/pnr.sh $(abspath $(BUILD))/pnr $(UNIT)
+
 # Check the netlist of make synth from X in Icarus and run one top-level test on it, outside CI
 gates:
 	JOBS=$(JOBS) SEED=$(SEED) bash syn/gates.sh $(abspath $(BUILD))

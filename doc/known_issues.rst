@@ -61,5 +61,7 @@ Checks not run
 
    * - Check
      - Reason
-   * - ``make pnr`` and the gate-level run from X
-     - Not set up yet. ``make synth`` runs the synthesis and slow-corner timing only.
+   * - ``make pnr`` on most units
+     - Three of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``). The lifting engine was stopped in detailed routing with 311 violations at 70 % of the first pass, and the other nine units were not started. The QRS detector (43,647 cells) and the decimator (60,555 cells) are above the size the flow routes in a session, and no field of the configuration struct makes them smaller, so they may need to be laid out by their child modules.
+   * - ``make gates``, the top-level test on the netlist
+     - The flattened netlist (865,000 Yosys cells) takes about 27 minutes to verilate and about an hour to compile on 8 jobs, and the test had not finished when these figures were taken. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The reset check from X in Icarus passed on a netlist synthesized before the model store's clear fix, and neither check was repeated on the current netlist.

@@ -7,7 +7,9 @@ build=${BUILD:-build}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
-limit=${TIMEOUT:-1800}
+# Allow an hour of wall time per test: the longest top-level tests need about 1,500 CPU seconds with
+# coverage, and a shared machine stretches that
+limit=${TIMEOUT:-3600}
 known=dv/known_failures.txt
 mkdir -p "$build/logs" "$build/results" "$build/times" "$build/cpu"
 

@@ -55,29 +55,40 @@ memory over AXI4. Software controls it over APB4.
 
 The documents in `doc/` specify the block: `design.rst` (units, schedule,
 messages), `interface.rst` (ports and registers), `model_image.rst`,
-`records.rst`, one page per unit, `design_review.rst` and
-`known_issues.rst`.
+`records.rst`, one page per unit, `design_review.rst`, `test_plan.rst`,
+`formal.rst` and `known_issues.rst`.
 
 ## Tests
 
 The test command, which `.ci/run` calls, is
 
 ```
-make lint test elab mutants
+make lint elab test coverage formal mutants
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the shipped build
   (`rtl/rbl_sim.f`); every waiver in `rtl/lint.vlt` carries its reason.
-- `make test` builds every testbench with Verilator (assertions on, random
-  initial state) and runs every test listed in `dv/lists/*.txt` on fixed
-  seeds, in parallel, long whole-path tests first. A test named in
-  `dv/known_failures.txt` is listed in the known issues and is reported
-  without failing the run. Each top-level test prints the simulated seconds
-  per wall second at its end.
+- `make test` builds every testbench once with Verilator (assertions on,
+  random initial state, line, branch and cover point counts) and runs every
+  test listed in `dv/lists/*.txt` on fixed seeds, in parallel, longest first.
+  A test named in `dv/known_failures.txt` is listed in the known issues and is
+  reported without failing the run. The runner records each test's CPU time.
+- `make coverage` merges the coverage data of the last `make test` and fails
+  below 90 % of lines or branches for the whole design, or on a cover point
+  with no hits. It reports every unit and every cover point, and every
+  exclusion is in `dv/coverage_waivers.txt` with its reason.
+- `make formal` runs the SymbiYosys proofs of `formal/` (see `formal.rst`),
+  and an undecided or timed-out proof fails.
+- `make regress` (outside CI) runs the long statistical records of
+  `dv/lists/regress/`: QRS statistics on the long detector records, R-sync
+  spread on mixed records and over every filter setting, the paced records
+  through the pacer path, pacer marks in noise and heart-rate events at
+  30 bpm. CI keeps a shorter test of each of these targets.
 - `make elab` reads the whole design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make mutants` applies each deliberate test bug of `dv/mutants.tsv` to a
-  copy of the RTL and runs the test that should catch it.
+  copy of the RTL, builds that copy's unit bench and runs the test that should
+  catch it, several at a time.
 - `make synth` (outside CI) synthesizes the whole design with the OpenROAD
   flow's synthesis step for ASAP7, maps the history and model store arrays to
   `fakeram7_2048x39` macros, and times the netlist with OpenSTA at the slow
@@ -89,24 +100,79 @@ which `.ci/run` installs into `build/venv`.
 
 ## Measured results
 
-Every figure below was measured by `make test` in the test named, except where the row says otherwise.
+Every figure below was measured by `make test` in the test named, except where the row names `make regress` or another target. The `make regress` figures come from the last run of those tests, which were unchanged when they moved out of CI; `make regress` itself was not run after the move.
 
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Conditioned sample error against a double-precision model | 2 LSB | 0.5 LSB, every setting, 1-LSB step into 0.05 Hz included | `cond_*` |
-| QRS sensitivity and positive predictivity, detector bench | 99.5 % each | 100 % and 100 % over 1,251 beats of the listed records, the paced record `qrs_stats_paced` included. Pulses in diastole, on T waves, in learning and without capture, and weak broad complexes, miss the target in 15 of the 20 `qrs_pacer_*` and `qrs_energy_spread` records (see the known issues) | `qrs_stats_*`, `qrs_pacer_*`, `qrs_energy_spread` |
-| Pacer marks in muscle noise bursts of 100 µV RMS | none | none in the listed records, with power up to 8 kHz | `signal_path_pacer_false`, `signal_path_pacer_false_b`, `pacer_wideband_*` |
-| QRS sensitivity and positive predictivity, paced records through the pacer path | 99.5 % each | 88.2 % in one measure on each of two short records (missed, see the known issues) | `signal_path_paced_a`, `signal_path_paced_b` |
-| R-sync latency from the R apex at the modulator input | under 50 ms | 41.1 to 48.1 ms at 30 to 240 bpm, 43.2 to 43.5 ms on narrow complexes | `qrs_apex_*`, `signal_path_rsync_*` |
-| R-sync jitter | one tick | 0.22 ms on narrow complexes, 1.3 to 2.9 ms on mixed records (missed, see the known issues) | `qrs_apex_narrow_low_noise`, `qrs_apex_mix_*`, `signal_path_rsync_*` |
+| QRS sensitivity and positive predictivity, detector bench | 99.5 % each | 100 % and 100 % over 1,251 beats of the listed records, the paced record `qrs_stats_paced` included. Pulses in diastole, on T waves, in learning and without capture, and weak broad complexes, miss the target in 15 of the 20 `qrs_pacer_*` and `qrs_energy_spread` records (see the known issues) | `make regress`: `qrs_stats_*` (the 40 s `qrs_stats_*_short` records in `make test`); `make test`: `qrs_pacer_*`, `qrs_energy_spread` |
+| Pacer marks in muscle noise bursts of 100 µV RMS | none | none in the listed records, with power up to 8 kHz | `make regress`: `signal_path_pacer_false`, `signal_path_pacer_false_b`; `make test`: `pacer_wideband_*` |
+| QRS sensitivity and positive predictivity, paced records through the pacer path | 99.5 % each | 88.2 % in one measure on each of two short records (missed, see the known issues) | `make regress`: `signal_path_paced_a`, `signal_path_paced_b` |
+| R-sync latency from the R apex at the modulator input | under 50 ms | 41.1 to 48.1 ms at 30 to 240 bpm, 43.2 to 43.5 ms on narrow complexes | `make test`: `qrs_apex_narrow_*`, `qrs_apex_wide_*`; `make regress`: `qrs_apex_mix_*`, `signal_path_rsync_*` |
+| R-sync jitter | one tick | 0.22 ms on narrow complexes, 1.3 to 2.9 ms on mixed records (missed, see the known issues) | `make test`: `qrs_apex_narrow_low_noise`, `top_rsync_60`, `top_rsync_120`, `top_rsync_240`; `make regress`: `qrs_apex_mix_*`, `signal_path_rsync_*` |
 | Verdict after the beat's last feature | 256 cycles | 224 cycles with budget-edge models swapped during 240 ms RR and AXI stalls, 47 cycles with random accepted models | `top_budget_edge`, `top_budget_random`, `tree_latency` |
 | Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
 | Cells and area after synthesis for ASAP7 | | 341,203 cells, 79,724 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 24.7 ns, hold met, before placement (data pins only) | `make synth` |
-| Top-level simulation speed | | 0.009 to 0.012 simulated seconds per wall second | every `top_*` test |
-| `make test` time | 10 minutes on 8 cores | 3,328 s of wall time on 8 cores (missed, see the known issues) | `make test` |
+| Top-level simulation speed | | about 80 CPU seconds per simulated second, about 110 with coverage counting (`top_smoke` on an idle core) | every `top_*` test |
+| `make test` time | 10 minutes on 8 cores | not measured on an idle machine since the tests were shortened; the last run on a shared machine did not finish within the session (missed, see the known issues) | `make test` |
+| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | not measured since the tests were shortened; the top-level tests alone hold about 130 s of ECG at about 110 CPU seconds each (missed, see the known issues) | `/usr/bin/time bash .ci/run` |
+
+## Layout
+
+`make pnr` (outside CI) lays out the design unit by unit with the stock
+OpenROAD flow for ASAP7, because the whole block (341,203 cells) is far past
+the 40,000 cells that the flow routes in a session. Every unit uses one
+configuration (`syn/pnr/config.mk`) and one constraint file
+(`syn/pnr/constraints.sdc`). `make pnr UNIT=rbl_regs` lays out one unit, and
+`make pnr` lays out every unit, smallest first. `syn/pnr_report.sh` prints one
+line per unit and fails on a missing or unparsed report, an unrouted net, a
+router DRC violation, or negative setup or hold slack at the slow (WC) or fast
+(BC) corner. The flow needs `FLOW_HOME`.
+
+The clock is 8.192 MHz (122,070 ps) with 500 ps setup and 50 ps hold
+uncertainty. Every port is timed as if a register on the same clock tree sat
+on the other side:
+
+| Delay | Value |
+| --- | --- |
+| Input and output, maximum | 36,621 ps (30 % of the cycle) |
+| Input, minimum | 100 ps |
+| Output, minimum | -80 ps |
+
+The minimum delays model the fast corner. Because they do not scale with the
+corner, the inputs take hold buffers at the slow corner. Hold is repaired to
+25 ps, because the clock tree after extraction is up to 20 ps faster at the
+fast corner than the flow's estimate.
+
+The model store and the tree engine are laid out at a reduced size
+(`rbl_pnr_pkg::ReducedCfg`: 16 trees, 16 features and 16 node words past the
+macro in each lane), because at full size they synthesize to 86,758 and 80,566
+cells. Their node RAMs keep the full 2,048-word macros. The QRS detector
+(43,647 cells) and the decimator (60,555 cells) are laid out at full size,
+because no field of `rbl_cfg_t` changes their size. The two-flop reset
+synchronizer is left to the top level.
+
+| Unit | Cells | Area (um2) | Setup slack WC / BC | Hold slack WC / BC | Result |
+| --- | --- | --- | --- | --- | --- |
+| `rbl_regs` | 4,572 | 866 | 47.3 / 47.9 ns | 36.3 / 6.4 ps | routed, 0 DRC |
+| `rbl_rhythm` | 5,258 | 1,055 | 84.4 / 84.7 ns | 60.6 / 9.5 ps | routed, 0 DRC |
+| `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) |
+
+Each row was measured by `make pnr UNIT=...` on the RTL of the learning-length
+change. The other units have not been laid out yet (see the known issues).
+
+`make gates` (outside CI, after `make synth` with the same `BUILD`) simulates
+the netlist in Icarus with the ASAP7 cell models from an unknown state. It
+fails if `pready`, `pslverr`, any AXI valid or ready, `irq_o`, `rsync_o` or
+`mod_clk_o` is X or Z in reset or in the 512 cycles after. It then runs one
+top-level test in Verilator on a flattened netlist, covering register
+accesses, three model loads over AXI and a beat record compared with the
+reference model. A missing or stale netlist, missing cell models, a crash or a
+time-out fails. The reset check passed on a netlist of 346,302 cells; the
+netlist test has not finished yet (see the known issues).
 
 ## Repository
 
