@@ -36,13 +36,16 @@ class rbl_test_rhythm extends rbl_test_base;
         name = "missed_beat";
         seconds = 4.6;
         pause_ticks = 1000;
-        learn_ticks = 680;
+
+        // Keep the full learning period, because the weak beat must meet levels adapted over
+        // several real-time beats to be left to search-back
       end
       default: begin
         name = "pvc_pause_swap";
         seconds = 5.2;
         pause_ticks = 900;
-        learn_ticks = 800;
+
+        // Keep the full learning period, so the weak beat after the pause is left to search-back
       end
     endcase
 

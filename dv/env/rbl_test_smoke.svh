@@ -5,7 +5,7 @@ class rbl_test_smoke extends rbl_test_base;
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
     super.new(tb, apb, memory, scoreboard);
     name = "smoke";
-    seconds = 7.0;
+    seconds = 5.8;
     minimum_verdicts = 3;
   endfunction
 
