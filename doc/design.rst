@@ -124,6 +124,10 @@ The types are in ``rbl_pkg``.
      - signal quality to detector and lifting engine
      - ``tick_bus_t``
      - one per tick
+   * - restore request
+     - signal quality to conditioning engine
+     - ``[NumLeads-1:0]``
+     - one per tick
    * - fiducial
      - detector to beat tracker
      - ``fiducial_t``

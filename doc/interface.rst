@@ -259,6 +259,11 @@ Register map
      - RO
      - 0
      - [4k+3:4k] flags of lead k in the last tick (``quality_t``)
+   * - 0x074
+     - ``LEAD_RESTORES``
+     - RO
+     - 0
+     - [8k+7:8k] conditioning restores requested for lead k, wraps
    * - 0x080
      - ``RSYNC_DELAY``
      - RW
@@ -294,11 +299,26 @@ Register map
      - RW
      - 2560
      - [11:0] ticks of each QRS detector learning period, clamped to at least 674
+   * - 0x09C
+     - ``RSYNC_LATE``
+     - RO
+     - 0
+     - [15:0] real-time beats decided too late for their R-sync pulse, paced and settling ones included, saturating
    * - 0x0A0
      - ``PRE_FIDUCIAL``
      - RW
      - 96
      - [7:0] window start before the fiducial in ticks, clamped to 96..128
+   * - 0x0A4
+     - ``JOIN_QUIET``
+     - RW
+     - 64
+     - [7:0] ticks of quiet slope that a returning lead needs before it joins the QRS detector, 0 for no quiet rule
+   * - 0x0A8
+     - ``LEAD_JOINED``
+     - RO
+     - 0
+     - [2:0] leads joined to the QRS detector after the last tick
    * - 0x0C0
      - ``MODEL_ADDR``
      - RW
@@ -517,6 +537,12 @@ Requests that meet
      - the detector samples the register in the cycle of its tick strobe, 121 cycles after the timebase takes the tick's index. A write whose access phase comes before that cycle applies to that tick, and one whose access phase is in that cycle or later applies from the next tick
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
+   * - ``JOIN_QUIET`` write and a detector tick
+     - as for ``LEARN_TICKS``, the detector samples the register in the cycle of its tick strobe
+   * - a late fiducial, a restore request or a join and the soft reset's clear in one cycle
+     - the clear wins, and ``RSYNC_LATE``, ``LEAD_RESTORES`` and ``LEAD_JOINED`` read zero
+   * - read of ``RSYNC_LATE``, ``LEAD_RESTORES`` or ``LEAD_JOINED`` and a change of its value
+     - ``prdata`` is the unit's value in the access-phase cycle. A change made at the clock edge that ends the access phase is not seen, and a read whose access phase comes in the cycle after that edge returns the new value
 
 Soft reset
 ----------
@@ -524,4 +550,9 @@ Soft reset
 A write of 1 to ``CTRL.SOFT_RESET`` starts the drain described in the design
 page. ``STATUS`` bit 0 and ``CTRL`` bit 1 read 1 from the cycle after the
 write until the single cycle in which the units are cleared, and interrupt 10
-is set in the cycle after that.
+is set in the cycle after that. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
+``LEAD_JOINED`` read zero from the cycle after the units are cleared, and
+``JOIN_QUIET`` keeps its value like every other writable register. A lead
+that is usable after the soft reset is not restored, because the clear also
+empties the decimator and the conditioning states, which start again from
+zero.

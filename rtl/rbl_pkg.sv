@@ -117,6 +117,13 @@ package rbl_pkg;
   localparam int unsigned PreFiducialMin = 96;
   localparam int unsigned PreFiducialMax = 128;
 
+  // Lead return: restore delay after the usable value returns, and the detector join rule
+  localparam int unsigned RestoreDelay = 18;
+  localparam int unsigned JoinTicks = 255;
+  localparam int unsigned JoinWaitTicks = 4095;
+  localparam int unsigned JoinQuietShift = 5;
+  localparam logic [7:0] JoinQuietDefault = 8'd64;
+
   // Verdict budget
   localparam int unsigned VerdictBudget = 256;
   localparam int unsigned TreeOverhead = 32;
@@ -391,6 +398,7 @@ package rbl_pkg;
     logic [NumLeads-1:0] lead_enable;
     logic [2*NumLeads-1:0] rsync_polarity;
     logic [11:0] learn_ticks;
+    logic [7:0] join_quiet;
     logic [7:0] pre_fiducial;
     logic [31:0] model_address;
     logic model_load;
@@ -426,6 +434,9 @@ package rbl_pkg;
     logic [15:0] slot_overflow_count;
     logic [15:0] search_back_count;
     logic [15:0] search_back_drop_count;
+    logic [15:0] rsync_late_count;
+    logic [NumLeads-1:0] lead_joined;
+    logic [NumLeads-1:0][7:0] lead_restore_count;
     logic model_loading;
     logic model_pending;
     logic model_valid;

@@ -168,6 +168,10 @@ module rbl_regs_access
         read_data[4*NumLeads-1:0] = hw2reg_i.quality;
         writable = 1'b0;
       end
+      AddrLeadRestores: begin
+        read_data[8*NumLeads-1:0] = hw2reg_i.lead_restore_count;
+        writable = 1'b0;
+      end
       AddrRsyncDelay: begin
         read_data[5:0] = reg2hw_i.rsync_delay;
       end
@@ -189,8 +193,19 @@ module rbl_regs_access
       AddrLearnTicks: begin
         read_data[11:0] = reg2hw_i.learn_ticks;
       end
+      AddrRsyncLate: begin
+        read_data[15:0] = hw2reg_i.rsync_late_count;
+        writable = 1'b0;
+      end
       AddrPreFiducial: begin
         read_data[7:0] = reg2hw_i.pre_fiducial;
+      end
+      AddrJoinQuiet: begin
+        read_data[7:0] = reg2hw_i.join_quiet;
+      end
+      AddrLeadJoined: begin
+        read_data[NumLeads-1:0] = hw2reg_i.lead_joined;
+        writable = 1'b0;
       end
       AddrModelAddr: begin
         read_data[31:2] = reg2hw_i.model_address[31:2];

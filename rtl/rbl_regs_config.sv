@@ -68,6 +68,7 @@ module rbl_regs_config
   logic [2*NumLeads-1:0] rsync_polarity_q;
   logic [7:0] pre_fiducial_q;
   logic [11:0] learn_ticks_q;
+  logic [7:0] join_quiet_q;
   logic [31:2] model_address_q;
   logic model_load_q;
   logic [WriteBurstsWidth-1:0] write_bursts_q;
@@ -108,6 +109,7 @@ module rbl_regs_config
       rsync_polarity_q <= '0;
       pre_fiducial_q <= PreFiducialReset;
       learn_ticks_q <= LearnTicksReset;
+      join_quiet_q <= JoinQuietDefault;
       model_address_q <= '0;
       write_bursts_q <= WriteBurstsReset;
       pacer_enable_q <= PacerEnableDefault;
@@ -149,6 +151,7 @@ module rbl_regs_config
         AddrLearnTicks: begin
           learn_ticks_q <= 12'(clamp(32'(write_data[11:0]), LearnTicksMin, 4095));
         end
+        AddrJoinQuiet: join_quiet_q <= write_data[7:0];
         AddrPreFiducial: begin
           pre_fiducial_q <= 8'(clamp(32'(write_data[7:0]), PreFiducialMin, PreFiducialMax));
         end
@@ -223,6 +226,7 @@ module rbl_regs_config
     config_o.lead_enable = lead_enable_q;
     config_o.rsync_polarity = rsync_polarity_q;
     config_o.learn_ticks = learn_ticks_q;
+    config_o.join_quiet = join_quiet_q;
     config_o.pre_fiducial = pre_fiducial_q;
     config_o.model_address = {model_address_q, 2'b00};
     config_o.model_load = model_load_q;
@@ -250,6 +254,13 @@ module rbl_regs_config
 
   a_learn_ticks_floor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) learn_ticks_q >= 12'(LearnTicksMin));
+
+  a_join_quiet_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_quiet_q != $past(
+      join_quiet_q
+  ) |-> $past(
+      write_ok && address == AddrJoinQuiet
+  ));
 
   a_pulses_follow_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -47,6 +47,7 @@ module rbl_top
   logic tick_valid;
   tick_bus_t tick;
   logic [NumLeads-1:0] usable;
+  logic [NumLeads-1:0] restore;
 
   logic fiducial_valid;
   fiducial_t fiducial;
@@ -181,6 +182,7 @@ module rbl_top
       .mains_60_o      (mains_60),
       .in_valid_i      (dec_valid),
       .in_i            (dec_sample),
+      .restore_i       (restore),
       .out_valid_o     (cond_valid),
       .out_o           (cond_sample)
   );
@@ -202,7 +204,9 @@ module rbl_top
       .in_i             (cond_sample),
       .tick_valid_o     (tick_valid),
       .tick_o           (tick),
-      .usable_o         (usable)
+      .usable_o         (usable),
+      .restore_o        (restore),
+      .restore_count_o  (hw2reg.lead_restore_count)
   );
 
   rbl_pacer_detector #(
@@ -250,13 +254,16 @@ module rbl_top
       .refractory_i            (reg2hw.refractory),
       .pause_i                 (reg2hw.pause),
       .learn_ticks_i           (reg2hw.learn_ticks),
+      .join_quiet_i            (reg2hw.join_quiet),
       .fiducial_valid_o        (fiducial_valid),
       .fiducial_o              (fiducial),
       .watermark_o             (watermark),
       .rsync_o                 (rsync_o),
       .search_back_count_o     (hw2reg.search_back_count),
       .search_back_drop_count_o(hw2reg.search_back_drop_count),
-      .search_back_drop_o      (search_back_drop)
+      .search_back_drop_o      (search_back_drop),
+      .joined_o                (hw2reg.lead_joined),
+      .late_count_o            (hw2reg.rsync_late_count)
   );
 
   // Beat path

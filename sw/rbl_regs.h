@@ -25,6 +25,7 @@
 #define RBL_FLAT_THRESHOLD        0x068u
 #define RBL_NOISE_THRESHOLD       0x06Cu
 #define RBL_QUALITY               0x070u
+#define RBL_LEAD_RESTORES         0x074u
 #define RBL_RSYNC_DELAY           0x080u
 #define RBL_RSYNC_WIDTH           0x084u
 #define RBL_REFRACTORY            0x088u
@@ -32,7 +33,10 @@
 #define RBL_LEAD_ENABLE           0x090u
 #define RBL_RSYNC_POLARITY        0x094u
 #define RBL_LEARN_TICKS           0x098u
+#define RBL_RSYNC_LATE            0x09Cu
 #define RBL_PRE_FIDUCIAL          0x0A0u
+#define RBL_JOIN_QUIET            0x0A4u
+#define RBL_LEAD_JOINED           0x0A8u
 #define RBL_MODEL_ADDR            0x0C0u
 #define RBL_MODEL_LOAD            0x0C4u
 #define RBL_MODEL_STATUS          0x0C8u
@@ -84,6 +88,7 @@
 #define RBL_RSYNC_POLARITY_RESET      0u
 #define RBL_LEARN_TICKS_RESET         2560u
 #define RBL_PRE_FIDUCIAL_RESET        96u
+#define RBL_JOIN_QUIET_RESET          64u
 #define RBL_WRITE_BURSTS_RESET        4u
 #define RBL_PACER_CTRL_RESET          1u
 #define RBL_PACER_SLOPE_RESET         2200u
@@ -135,6 +140,7 @@
 #define RBL_SLOT_OVERFLOW_MASK        0x0000FFFFu
 #define RBL_SEARCH_BACK_MASK          0x0000FFFFu
 #define RBL_SEARCH_BACK_DROP_MASK     0x0000FFFFu
+#define RBL_RSYNC_LATE_MASK           0x0000FFFFu
 
 /* COND_SELECT */
 #define RBL_COND_SELECT_HP_HIGH_MASK        0x00000001u
@@ -166,6 +172,7 @@
 #define RBL_RSYNC_POLARITY_NEGATIVE   2u
 #define RBL_LEARN_TICKS_MASK          0x00000FFFu
 #define RBL_PRE_FIDUCIAL_MASK         0x000000FFu
+#define RBL_JOIN_QUIET_MASK           0x000000FFu
 
 /* QUALITY, lead k in bits [4k+3:4k] */
 #define RBL_QUALITY_SHIFT(k)          (4u * (k))
@@ -173,6 +180,11 @@
 #define RBL_QUALITY_SATURATION_MASK   0x2u
 #define RBL_QUALITY_FLAT_MASK         0x4u
 #define RBL_QUALITY_NOISE_MASK        0x8u
+
+/* Lead return, lead k in bits [8k+7:8k] of LEAD_RESTORES and bit k of LEAD_JOINED */
+#define RBL_LEAD_RESTORES_SHIFT(k)    (8u * (k))
+#define RBL_LEAD_RESTORES_MASK        0xFFu
+#define RBL_LEAD_JOINED_MASK          0x00000007u
 
 /* Model loader */
 #define RBL_MODEL_ADDR_MASK               0xFFFFFFFCu
