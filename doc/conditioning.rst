@@ -377,6 +377,117 @@ section only shortens it, so the output waits for a fixed count instead. The
 interval between two ``in_valid_i`` strobes must be at least 128 cycles, and
 the engine asserts it. The decimator delivers one every 8,192 cycles.
 
+Lead restore
+------------
+
+When a lead comes back from lead-off or from a rail, its states still hold
+the response to the rail, and the chain would ring for a long time. The
+signal quality unit therefore raises ``restore_i[l]`` for the first tick
+whose decimator sample of lead l holds no modulator bit taken while the lead
+was flagged (see the signal quality page). The engine samples
+``restore_i`` in the ``in_valid_i`` cycle. In the program of that tick, it
+restores every section of lead l that is not bypassed to the steady state of
+the section's present input.
+
+In a restore tick each such section takes ``x1 = v`` and ``x2 = 0`` before its
+ten steps, where ``v`` is the section's input in that tick, and then runs as
+usual. With ``term`` the rounded product of the rounding rules, the steps
+give::
+
+   sigma = v - v - 0                              = 0
+   y     = term(c1, v) + term(c2, 0) + term(d, 0) = term(c1, v)
+   x1    = v + term(a1, 0)                        = v
+   x2    = 0 + term(a2, 0)                        = 0
+
+A product with a zero operand is zero for every coefficient, and the unit
+products are exact. The restored state is therefore ``x1 = 1 * v`` with no
+rounding and ``x2 = 0``, for every section and every coefficient set. The
+only rounding is the section output ``term(c1, v)``, rounded half up like any
+other product. These constants follow from the form of the section. In exact
+arithmetic at a constant input, ``x1`` stands still only when ``x2`` is zero
+and ``x2`` stands still only when ``sigma`` is zero, which forces
+``x1 = v``. No table holds them and the design script does not compute them.
+The state ``(v, 0)`` is also a fixed point of the integer arithmetic as long
+as no sum saturates, so a following tick with the same input gives the same
+states and the same output, and a restored lead with a constant input stays
+still. Note that a lead left to settle by itself can come to rest anywhere in
+the small dead band that the rounding of ``a1 x2`` and ``a2 sigma`` leaves
+around that point, while the restore writes the point itself.
+
+The restore works down the chain, because the input of each section is the
+output of the section before it in the same tick. With the standard
+sections, where the high-pass has ``c1 = 0`` and the notch and low-pass have
+``c1 = 1`` exactly, a lead with the 24-bit input sample u is restored as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sections in use
+     - Restored states
+     - Output sample in the restore tick
+   * - high-pass, with or without the others
+     - high-pass ``(u * 2^24, 0)``, notch and low-pass ``(0, 0)``
+     - 0
+   * - notch and low-pass, or one of them
+     - each section in use ``(u * 2^24, 0)``
+     - u
+   * - none
+     - no state changes
+     - u
+
+A bypassed section is skipped in a restore tick as in any other tick. Its
+states keep their values, and the next section is restored from the
+bypassed section's input. If you remove the bypass later, that section starts
+from its old states, as it always has.
+
+Every section is restored, not the high-pass alone. Restoring only the
+high-pass would set its output to zero while the notch still holds the
+rail's response, so the notch input would step by most of full scale and
+ring for several hundred milliseconds. Restoring all three from the same
+tick's input leaves no step between the sections. The output sample does
+step in the restore tick, from the last ringing value to the steady-state
+value, and that step reaches the muscle-noise sum of the signal quality
+unit, the history and the snippets like any other sample. The signal
+quality unit marks the restore tick and the ticks before it as saturated.
+
+Note that the restore takes the section input of one sample, so it writes
+the steady state only for a constant input. Whatever the input holds at the
+restore sample beyond its baseline is treated as a step and decays with the
+section's own time constants. In the double-precision model of the standard
+sections with the 0.5 Hz high-pass, a restore on the apex of a 1 mV R wave
+(a Gaussian with a standard deviation of 8 ms) leaves -0.71 mV at the output
+20 ticks later, -0.66 mV after 100 ticks and +0.18 mV after 900 ticks. With
+the 0.05 Hz high-pass the decay time constant is 4.5 s. Mains interference
+in the input is not part of the restored state either. The notch starts
+from ``(v, 0)``, so the mains passes it at first with its full amplitude and
+then decays with the notch time constant of about 64 ticks. A chain
+left unrestored after a rail is still far worse.
+
+The restore adds no instruction. When step 1 of a restored section issues,
+``X1`` takes the value of ``V`` and ``X2`` takes zero in the same cycle. The
+sequencer already holds step 1 until ``V`` is written, and nothing in the
+pipeline writes that section's states at that time. The states and working
+registers are flip-flops in the datapath, so the two writes need no port of
+their own and can share a cycle with the write-back of step 8 or step 10 of
+the section before, which goes to other states. The program length and the
+120-cycle output latency do not change.
+
+The restore uses the active bank of its tick, like the rest of the program. A
+commit that takes effect in the restore tick (copied in its ``in_valid_i``
+cycle) therefore applies to the restore, bypass bits included. A commit still
+pending in the restore tick takes effect at a later tick and keeps the
+restored states, and because ``(v, 0)`` is the steady state under every
+coefficient set, the chain stays settled. Only the ``c1`` of each section and
+the bypass bits can change its outputs. The standard sections have the same
+``c1`` at both settings.
+
+Each lead is restored on its own request. Two or three leads can be restored
+in the same tick, each in its own turn of the program, and the restore of
+one lead leaves the others alone. A lead is restored only after it was
+flagged with lead-off or saturation, so a lead that never goes off gives the
+same samples as before.
+
 Reset and clear
 ---------------
 
@@ -386,8 +497,10 @@ banks. ``clear_i`` zeros the states, the working registers and ``out_o`` and
 stops a running program, so that tick produces no ``out_valid_o``. It keeps
 both coefficient banks and a pending commit, because these follow the
 registers, which a soft reset keeps. An ``in_valid_i`` in the cycle of
-``clear_i`` is ignored. One in the next cycle starts a normal tick from zero
-states.
+``clear_i`` is ignored, and so is ``restore_i`` with it. One in the next cycle
+starts a normal tick from zero states. The engine keeps no restore state
+between ticks, so nothing of a restore is left pending after a reset or a
+clear.
 
 Verification
 ------------
@@ -449,8 +562,17 @@ that the word-length analysis predicts.
      - full-scale square wave (outputs on the rails), then gains of 2047 that saturate the sums, checked against the integer model only
      - 4,000
      - 0.500
+   * - ``cond_restore``
+     - each lead railed at each sign and restored at every setting and bypass combination, a commit in the restore tick or the tick after it, two leads restored in one tick, ``clear_i`` in the ``in_valid_i`` cycle of a restore tick, random ``restore_i`` between ticks
+     - 12,739
+     - 0.500
 
 Every sample of every test matched the integer model.
+
+The double-precision model applies the same restore at the same sample
+(``x1 = v`` and ``x2 = 0`` for every section in use), so the 2-LSB target
+covers the restore ticks too. ``cond_restore`` also checks that a constant
+input after a restore gives a constant output from the restore tick on.
 
 Ports
 -----
@@ -514,6 +636,10 @@ Ports
      - in
      - 1, ``dec_sample_t``
      - decimated sample, one per tick
+   * - ``restore_i``
+     - in
+     - ``[NumLeads-1:0]``
+     - leads to restore in the program of this tick, sampled with ``in_valid_i``
    * - ``out_valid_o``, ``out_o``
      - out
      - 1, ``cond_sample_t``

@@ -6,7 +6,9 @@ every conditioned sample and drives the tick bus. The flags are lead-off,
 saturation, flat line and muscle noise (``quality_t``). Lead-off and
 saturation are decided for every tick. Flat line and muscle noise are decided
 once per block of ticks and hold until the next block ends. The unit also
-drives ``usable_o``, the leads that the QRS detector may use in that tick.
+drives ``usable_o``, the leads that the QRS detector may use in that tick,
+and ``restore_o``, which asks the conditioning engine to restore a lead's
+filter chain when the lead comes back into use.
 
 Ports
 -----
@@ -57,7 +59,15 @@ Ports
    * - ``usable_o``
      - out
      - ``[NumLeads-1:0]``
-     - leads with lead-off and saturation both clear
+     - leads with lead-off and saturation both clear, the restore mark not counted
+   * - ``restore_o``
+     - out
+     - ``[NumLeads-1:0]``
+     - leads whose conditioning chain the next tick restores
+   * - ``restore_count_o``
+     - out
+     - ``[NumLeads-1:0][7:0]``
+     - restore requests per lead, wrapping
 
 Ticks and timing
 ----------------
@@ -68,7 +78,8 @@ or a clear, and that count, not ``in_i.index``, sets the block boundaries.
 cycle ``tick_o.index``, ``tick_o.sample`` and ``tick_o.beat_sample`` equal the
 fields of ``in_i`` from the ``in_valid_i`` cycle, ``tick_o.quality`` holds the
 flags of the tick and ``usable_o[l]`` is high when lead :math:`l` has neither
-lead-off nor saturation set. All outputs hold until the next strobe.
+lead-off nor saturation set, where saturation that comes from the restore mark
+alone does not count. All outputs hold until the next strobe.
 
 ``in_valid_i`` may be asserted in consecutive cycles, so the minimum spacing is
 one cycle. The register inputs are read in the ``in_valid_i`` cycle.
@@ -94,7 +105,8 @@ Saturation
 ^^^^^^^^^^
 
 The saturation flag of a tick is set when ``in_i.saturated[l]`` is set or when
-a long modulator run was seen since the previous tick.
+a long modulator run was seen since the previous tick. It is also set on the
+usable ticks of a returning lead up to its restore (see Restore request).
 
 Each lead keeps a 16-bit run length :math:`R` (zero after reset or a clear)
 and the previous bit :math:`P`. On every ``mod_bit_valid_i`` cycle, with
@@ -140,6 +152,87 @@ set when the sum of :math:`|d[i]|` over the block's 256 ticks is greater than
 bits, so it never wraps. The flag is zero until the first block ends and
 otherwise holds the result of the last completed block.
 
+Restore request
+^^^^^^^^^^^^^^^
+
+A lead that was flagged and is usable again gets its conditioning chain
+restored once the decimator output is free of the flagged input (see the
+conditioning engine page). Each lead keeps a return bit W, a 5-bit return
+count N and a restore mark M, all zero after reset or a clear. With U the
+lead's value of ``usable_o`` for the tick, the unit updates W and N at each
+tick as follows:
+
+- if U is 0, then W becomes 1 and N becomes 0
+- else if W is 1 and N + 1 equals 18 (``RestoreDelay``), the tick raises a
+  restore request, and W and N become 0
+- else if W is 1, then N becomes N + 1
+
+``restore_o[l]`` is high from the ``tick_valid_o`` cycle of a tick that raises
+a request for lead l until the next ``tick_valid_o``, and low otherwise. The
+conditioning engine samples it with its next ``in_valid_i``, so the lead is
+restored in the program of the following tick, the restore tick. When n is
+the first usable tick after one or more flagged ticks, the request is raised
+with tick n + 17 and the chain is restored in tick n + 18, provided that ticks
+n to n + 17 are all usable. A flagged tick in between starts the wait again.
+
+The delay of 18 ticks is the shortest that keeps every flagged input out of
+the restore. The decimator sample of tick m is computed from modulator bits
+512m - 8509 to 512m + 511 (the spans of the CIC and of both FIR stages on the
+decimator page). In the block, the ``in_valid_i`` of tick t comes 408 cycles
+after bit 512t + 511 (288 cycles in the decimator and 120 in the conditioning
+engine), so the run hits and the decimator flag of tick t cover every bit up
+to 512t + 536. The lead-off comparator is sampled only once per tick, in the
+same cycle. With a debounce of 2 or more, tick n - 1 has already sampled the
+electrode as connected, which bounds the flagged input at bit 512n + 24. With
+a debounce of 0 or 1, only the sample of tick n does, at bit 512n + 536. The
+sample of tick n + 18 starts at bit 512n + 707, after both bounds, while the
+sample of tick n + 17 starts at bit 512n + 195.
+
+In the block, ``restore_o`` of tick m - 1 changes 121 cycles after the
+conditioning engine's ``in_valid_i`` of that tick, at least 7 cycles before
+the engine's next ``in_valid_i``, because the engine's ticks are at least 128
+cycles apart.
+
+The request is taken when the lead's usable value returns, not when lead-off
+or saturation alone ends. While lead-off is still set the electrode is off,
+and while saturation is still set the input is still on a rail, so a restore
+then would take the steady state of a sample that means nothing. A lead that
+is flagged again in the restore tick itself is still restored in that tick,
+because its request came with the tick before, and its next return raises
+another request. A pacer pulse that drives the modulator past full scale for
+more than ``RUN_LIMIT`` bits also flags its lead, so that lead is restored 18
+ticks after the flag clears, like any other return.
+
+The restore mark keeps the settling ticks out of clean beat records. Ticks n
+to n + 17 carry the decimator's settling and the old ringing of the chain, and
+the restore tick carries the step to the restored value, but the lead's own
+lead-off and saturation tests pass them all. M is updated at each tick as
+follows:
+
+- if U is 0, then M becomes 1
+- else if ``restore_o[l]`` was high before the tick, so the previous tick
+  raised the request, then M becomes 0
+
+In a tick in which U is 1 and M is 1 before the update, the saturation flag of
+the lead in ``tick_o.quality`` is set. Ticks n to n + 18 therefore report
+saturation, the restore tick included, and the flag clears from tick n + 19
+on. Beat quality masks, ``QUALITY`` and the rhythm unit see the mark like
+any other saturation. It never reaches ``usable_o``, because U must follow the
+lead's own flags to count the return, so the QRS detector uses the lead
+during the mark as before. A flagged tick reports lead-off and saturation
+exactly as it did without the mark.
+
+A lead that is usable from the first tick after a reset or a clear has W and
+M at 0 and is not restored until it has been flagged, so a lead that never
+goes off keeps its samples and flags as before. The soft reset leaves no
+flagged input behind, because its clear also empties the decimator's filters,
+which start again from zero (see the decimator page).
+
+``restore_count_o[l]`` counts the requests of lead l in 8 bits, wraps at 256
+and changes in the ``tick_valid_o`` cycle of the request. The engine carries
+out every request in the next tick unless a clear comes first, which also
+sets the counts to zero.
+
 Reset defaults
 --------------
 
@@ -175,7 +268,9 @@ Reset and clear
 ---------------
 
 ``rst_ni`` and ``clear_i`` set every flag, count and run length to zero,
-restart the tick count and set ``tick_o`` and ``usable_o`` to zero.
+restart the tick count and set ``tick_o``, ``usable_o``, ``restore_o``, the
+return bits, the return counts, the restore marks and ``restore_count_o`` to
+zero.
 ``tick_valid_o`` is low in the cycle after a clear even if ``in_valid_i`` was
 high with it.
 
@@ -183,9 +278,10 @@ Verification
 ------------
 
 The testbench ``dv/unit/signal_quality/tb_signal_quality.sv`` contains a
-behavioural model of the rules on this page. It compares the whole tick bus
-and ``usable_o`` with the model after every tick, and each directed test also
-checks that its flags changed at the intended tick.
+behavioural model of the rules on this page. It compares the whole tick bus,
+``usable_o``, ``restore_o`` and ``restore_count_o`` with the model after every
+tick, and each directed test also checks that its flags changed at the
+intended tick.
 
 .. list-table::
    :header-rows: 1
@@ -204,5 +300,7 @@ checks that its flags changed at the intended tick.
      - reset defaults with a clean ECG at 30, 120 and 240 beats per minute (no flag), then a flat lead and a lead with 0.05 mV RMS of white noise (flagged)
    * - ``signal_quality_random``
      - 40,000 ticks at spacings of 1 to 5 cycles, random runs, bouncing comparators, a clear with a tick in its cycle, a reset with a tick in the first cycle after it
+   * - ``signal_quality_restore``
+     - ``restore_o``, ``restore_count_o`` and the restore mark for a return from lead-off alone, from the decimator flag alone, from a modulator run alone and from overlapping causes, a flagged tick when N is 16 and when N is 17, a flagged restore tick, requests of two leads in one tick, the count wrapping after 256 requests, a clear with a request high
 
 Every test passes with a random initial state and assertions on.

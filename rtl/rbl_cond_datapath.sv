@@ -10,6 +10,8 @@ module rbl_cond_datapath
     input  sample_t    [      NumLeads-1:0] in_sample_i,
     input  logic                            issue_i,
     input  operation_t                      operation_i,
+    input  logic                            restore_i,
+    input  register_t                       restore_state_i,
     output logic       [PipelineStages-1:0] write_pending_o,
     output register_t  [PipelineStages-1:0] write_target_o,
     output logic                            busy_o,
@@ -57,6 +59,9 @@ module rbl_cond_datapath
   state_t sum;
   logic signed [StateWidth:0] output_wide;
   logic open_q;
+  register_t restore_x2;
+
+  assign restore_x2 = restore_state_i + 1'b1;
 
   // Read the operand
   always_comb begin
@@ -156,6 +161,13 @@ module rbl_cond_datapath
       result_o <= '0;
     end else begin
       result_valid_o <= 1'b0;
+
+      // Restore the section to the steady state of its input
+      if (restore_i) begin
+        working_q[restore_state_i] <= operand;
+        working_q[restore_x2] <= '0;
+      end
+
       if (accumulate_q.valid) begin
         accumulator_q <= sum;
         open_q <= !accumulate_q.last;
@@ -188,6 +200,17 @@ module rbl_cond_datapath
   assert property (@(posedge clk_i) disable iff (!rst_ni) accumulate_q.valid && accumulate_q.first |-> !open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) accumulate_q.valid && !accumulate_q.first |-> open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !$isunknown(operation_i));
+
+  // Check that a restore reads V and meets no write to the states it sets
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restore_i |-> issue_i && (operation_i.source == RegisterV));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_i |-> restore_x2 < RegisterSigma);
+  for (genvar stage = 0; stage < PipelineStages; stage++) begin : g_restore_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     restore_i && write_pending_o[stage] |->
+                     (write_target_o[stage] != restore_state_i) &&
+                     (write_target_o[stage] != restore_x2));
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accumulate_q.valid && accumulate_q.last |->
                    (accumulate_q.target < RegisterWidth'(NumWorking)) || (accumulate_q.target >= RegisterOut));

@@ -23,6 +23,7 @@ module rbl_cond_engine
     output logic                              mains_60_o,
     input  logic                              in_valid_i,
     input  dec_sample_t                       in_i,
+    input  logic         [      NumLeads-1:0] restore_i,
     output logic                              out_valid_o,
     output cond_sample_t                      out_o
 );
@@ -71,8 +72,11 @@ module rbl_cond_engine
   tick_t index_q;
   sample_t [NumLeads-1:0] result_q;
 
+  logic [NumLeads-1:0] restore_q;
   logic issue;
   operation_t operation;
+  logic restore;
+  register_t restore_state;
   logic [PipelineStages-1:0] write_pending;
   register_t [PipelineStages-1:0] write_target;
   logic pipeline_busy;
@@ -168,17 +172,33 @@ module rbl_cond_engine
     end
   end
 
+  // Hold the restore requests of the tick for its program only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q <= '0;
+    end else if (clear_i) begin
+      restore_q <= '0;
+    end else if (start) begin
+      restore_q <= restore_i;
+    end else if (done) begin
+      restore_q <= '0;
+    end
+  end
+
   rbl_cond_sequencer u_sequencer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
       .start_i        (start),
       .bank_i         (active_q),
+      .restore_i      (restore_q),
       .write_pending_i(write_pending),
       .write_target_i (write_target),
       .pipeline_busy_i(pipeline_busy),
       .issue_o        (issue),
       .operation_o    (operation),
+      .restore_o      (restore),
+      .restore_state_o(restore_state),
       .busy_o         (sequencer_busy),
       .done_o         (done)
   );
@@ -190,6 +210,8 @@ module rbl_cond_engine
       .in_sample_i    (in_sample_q),
       .issue_i        (issue),
       .operation_i    (operation),
+      .restore_i      (restore),
+      .restore_state_i(restore_state),
       .write_pending_o(write_pending),
       .write_target_o (write_target),
       .busy_o         (pipeline_busy),
@@ -287,6 +309,12 @@ module rbl_cond_engine
       out_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) select_write_i |-> !coef_write_i);
+
+  // Check that restore requests are known at the strobe and last one program
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(restore_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !sequencer_busy && !done |-> (restore_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore |-> sequencer_busy);
 `endif
 
 endmodule

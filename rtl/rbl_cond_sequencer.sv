@@ -9,11 +9,14 @@ module rbl_cond_sequencer
     input  logic                            clear_i,
     input  logic                            start_i,
     input  bank_t                           bank_i,
+    input  logic       [      NumLeads-1:0] restore_i,
     input  logic       [PipelineStages-1:0] write_pending_i,
     input  register_t  [PipelineStages-1:0] write_target_i,
     input  logic                            pipeline_busy_i,
     output logic                            issue_o,
     output operation_t                      operation_o,
+    output logic                            restore_o,
+    output register_t                       restore_state_o,
     output logic                            busy_o,
     output logic                            done_o
 );
@@ -73,6 +76,18 @@ module rbl_cond_sequencer
   endfunction
 
   localparam instruction_t [ProgramLength-1:0] Program = build_program();
+
+  // Mark the first step of every section, where a restore writes the states
+  function automatic logic [ProgramLength-1:0] build_entries();
+    logic [ProgramLength-1:0] entries;
+    for (int unsigned index = 0; index < ProgramLength; index++) begin
+      entries[index] = (Program[index].section != SectionNone)
+                    && ((index - 1) % StepsPerSection == 0);
+    end
+    return entries;
+  endfunction
+
+  localparam logic [ProgramLength-1:0] SectionEntry = build_entries();
 
   state_e state_q;
   logic [ProgramCounterWidth-1:0] pc_q;
@@ -134,6 +149,8 @@ module rbl_cond_sequencer
   assign advance = (state_q == StateRun) && (skip || !hazard);
   assign program_end = (pc_q == ProgramCounterWidth'(ProgramLength - 1)) && (lead_q == LastLead);
   assign issue_o = advance && !skip;
+  assign restore_o = issue_o && SectionEntry[pc_q] && restore_i[lead_q];
+  assign restore_state_o = state_base;
   assign operation_o = '{
           source: source,
           coef: coef,
@@ -187,6 +204,12 @@ module rbl_cond_sequencer
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q == StateIdle));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StateIdle) |-> (pc_q == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+
+  // Check that a restore comes with step 1 of a section in use
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restore_o |-> issue_o && (instruction.operand == OperandV) && instruction.first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restore_o |-> !bank_i.bypass[instruction.section]);
 `endif
 
 endmodule

@@ -5,21 +5,23 @@ module rbl_signal_quality
 #(
     parameter rbl_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        clear_i,
-    input  logic         [NumLeads-1:0] lead_off_i,
-    input  logic                        mod_bit_valid_i,
-    input  logic         [NumLeads-1:0] mod_bit_i,
-    input  logic         [         7:0] debounce_i,
-    input  logic         [        15:0] run_limit_i,
-    input  logic         [        23:0] flat_threshold_i,
-    input  logic         [        31:0] noise_threshold_i,
-    input  logic                        in_valid_i,
-    input  cond_sample_t                in_i,
-    output logic                        tick_valid_o,
-    output tick_bus_t                   tick_o,
-    output logic         [NumLeads-1:0] usable_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
+    input  logic         [NumLeads-1:0]      lead_off_i,
+    input  logic                             mod_bit_valid_i,
+    input  logic         [NumLeads-1:0]      mod_bit_i,
+    input  logic         [         7:0]      debounce_i,
+    input  logic         [        15:0]      run_limit_i,
+    input  logic         [        23:0]      flat_threshold_i,
+    input  logic         [        31:0]      noise_threshold_i,
+    input  logic                             in_valid_i,
+    input  cond_sample_t                     in_i,
+    output logic                             tick_valid_o,
+    output tick_bus_t                        tick_o,
+    output logic         [NumLeads-1:0]      usable_o,
+    output logic         [NumLeads-1:0]      restore_o,
+    output logic         [NumLeads-1:0][7:0] restore_count_o
 );
 
   localparam int unsigned DebounceWidth = 8;
@@ -29,15 +31,25 @@ module rbl_signal_quality
   localparam int unsigned RangeWidth = SampleWidth + 1;
   localparam int unsigned DiffWidth = SampleWidth + 2;
   localparam int unsigned NoiseSumWidth = 34;
+  localparam int unsigned ReturnCountWidth = 5;
+  localparam int unsigned RestoreCountWidth = 8;
 
   typedef logic [DebounceWidth-1:0] debounce_t;
   typedef logic [RunWidth-1:0] run_t;
   typedef logic [RangeWidth-1:0] range_t;
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic [NoiseSumWidth-1:0] noise_sum_t;
+  typedef logic [ReturnCountWidth-1:0] return_count_t;
+  typedef logic [RestoreCountWidth-1:0] restore_count_t;
+
+  localparam return_count_t LastReturnCount = return_count_t'(RestoreDelay - 1);
 
   if (Cfg.Leads != NumLeads) begin : g_lead_count
     $error("rbl_signal_quality is built for exactly %0d leads", NumLeads);
+  end
+
+  if (RestoreDelay < 1 || RestoreDelay > 2 ** ReturnCountWidth) begin : g_restore_delay
+    $error("RestoreDelay of %0d does not fit the return count", RestoreDelay);
   end
 
   logic accept;
@@ -70,15 +82,25 @@ module rbl_signal_quality
     logic [NumLeads-1:0] long_run;
   } run_state_t;
 
+  // Lead return
+  typedef struct packed {
+    logic [NumLeads-1:0] returning;
+    return_count_t [NumLeads-1:0] return_count;
+    logic [NumLeads-1:0] mark;
+    restore_count_t [NumLeads-1:0] restore_count;
+  } return_state_t;
+
   // Tick bus
   typedef struct packed {
     logic valid;
     tick_bus_t tick;
     logic [NumLeads-1:0] usable;
+    logic [NumLeads-1:0] restore;
   } bus_state_t;
 
   lead_state_t lead_q;
   run_state_t runs_q;
+  return_state_t return_q;
   bus_state_t bus_q;
 
   // Values of the current tick
@@ -95,6 +117,10 @@ module rbl_signal_quality
   noise_sum_t [NumLeads-1:0] noise_sum_next;
   logic [NumLeads-1:0] flat_next;
   logic [NumLeads-1:0] noise_next;
+  logic [NumLeads-1:0] usable_next;
+  logic [NumLeads-1:0] request;
+  logic [NumLeads-1:0] marked;
+  return_state_t return_next;
 
   assign accept = in_valid_i & ~clear_i;
 
@@ -188,6 +214,45 @@ module rbl_signal_quality
     end
   end
 
+  // Count each return up to the restore request
+  always_comb begin
+    usable_next = ~lead_off_next & ~saturation_next;
+    return_next = return_q;
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      request[lead] = 1'b0;
+      marked[lead]  = usable_next[lead] && return_q.mark[lead];
+      if (!usable_next[lead]) begin
+        return_next.returning[lead] = 1'b1;
+        return_next.return_count[lead] = '0;
+        return_next.mark[lead] = 1'b1;
+      end else begin
+        if (return_q.returning[lead]) begin
+          if (return_q.return_count[lead] == LastReturnCount) begin
+            request[lead] = 1'b1;
+            return_next.returning[lead] = 1'b0;
+            return_next.return_count[lead] = '0;
+            return_next.restore_count[lead] = return_q.restore_count[lead] + 1'b1;
+          end else begin
+            return_next.return_count[lead] = return_q.return_count[lead] + 1'b1;
+          end
+        end
+
+        // Keep the mark through the tick that carries the restore
+        if (bus_q.restore[lead]) return_next.mark[lead] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_q <= '0;
+    end else if (clear_i) begin
+      return_q <= '0;
+    end else if (in_valid_i) begin
+      return_q <= return_next;
+    end
+  end
+
   // Per-tick state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,11 +292,12 @@ module rbl_signal_quality
         bus_q.tick.beat_sample <= in_i.beat_sample;
         for (int lead = 0; lead < NumLeads; lead++) begin
           bus_q.tick.quality[lead].lead_off <= lead_off_next[lead];
-          bus_q.tick.quality[lead].saturation <= saturation_next[lead];
+          bus_q.tick.quality[lead].saturation <= saturation_next[lead] | marked[lead];
           bus_q.tick.quality[lead].flat <= flat_next[lead];
           bus_q.tick.quality[lead].noise <= noise_next[lead];
         end
-        bus_q.usable <= ~lead_off_next & ~saturation_next;
+        bus_q.usable  <= usable_next;
+        bus_q.restore <= request;
       end
     end
   end
@@ -239,6 +305,8 @@ module rbl_signal_quality
   assign tick_valid_o = bus_q.valid;
   assign tick_o = bus_q.tick;
   assign usable_o = bus_q.usable;
+  assign restore_o = bus_q.restore;
+  assign restore_count_o = return_q.restore_count;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -259,13 +327,51 @@ module rbl_signal_quality
       bus_q.tick
   ) && bus_q.usable == $past(
       bus_q.usable
+  ) && bus_q.restore == $past(
+      bus_q.restore
   ));
 
   for (genvar lead = 0; lead < NumLeads; lead++) begin : g_check
-    a_usable_matches_flags :
+    a_usable_clears_lead_off :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bus_q.valid |-> bus_q.usable[lead] == !(bus_q.tick.quality[lead].lead_off
-                                              || bus_q.tick.quality[lead].saturation));
+      bus_q.usable[lead] |-> !bus_q.tick.quality[lead].lead_off);
+
+    a_unusable_flagged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus_q.valid && !bus_q.usable[lead] |-> bus_q.tick.quality[lead].lead_off
+                                             || bus_q.tick.quality[lead].saturation);
+
+    a_restore_usable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) restore_o[lead] |-> usable_o[lead]);
+
+    a_restore_with_tick :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        restore_o[lead]
+    ) |-> tick_valid_o);
+
+    a_restore_marked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_o[lead] |-> tick_o.quality[lead].saturation);
+
+    a_return_count_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_q.returning[lead] ? return_q.return_count[lead] <= LastReturnCount
+                               : return_q.return_count[lead] == '0);
+
+    a_returning_marked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_q.returning[lead] |-> return_q.mark[lead]);
+
+    a_mark_until_restore :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_q.mark[lead] && !return_q.returning[lead] |-> restore_o[lead]);
+
+    a_restore_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+        restore_count_o[lead]
+    ) |-> $past(
+        clear_i
+    ) || (tick_valid_o && restore_o[lead]));
 
     a_range_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tick_count_q != '0 |-> $signed(
