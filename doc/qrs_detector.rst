@@ -100,6 +100,10 @@ Ports
      - in
      - 12 bits
      - learning period in ticks
+   * - ``join_quiet_i``
+     - in
+     - 8 bits
+     - quiet span S in ticks before a returning lead joins, 0 for no quiet rule
    * - ``fiducial_valid_o``
      - out
      - logic
@@ -128,6 +132,14 @@ Ports
      - out
      - logic
      - one-cycle pulse for each dropped candidate
+   * - ``late_count_o``
+     - out
+     - 16 bits
+     - real-time fiducials reported with the late flag, saturating
+   * - ``joined_o``
+     - out
+     - 3 bits
+     - leads joined to the energy and the peak signal after the last tick
 
 The register inputs are sampled in the cycle of each tick strobe and clamped
 before use:
@@ -147,7 +159,7 @@ before use:
      - P, clamped to 400..3000 (``PauseMin``, ``PauseMax``)
    * - ``learn_ticks_i``
      - learning length, clamped to at least 674 (``LearnTicksMin``)
-   * - ``lead_enable_i``, ``polarity_mode_i``
+   * - ``lead_enable_i``, ``polarity_mode_i``, ``join_quiet_i``
      - used as they are
 
 ``RsyncDelayMin`` is ``ConfirmTicks + 1``. ``RsyncDelayMax`` is
@@ -194,17 +206,12 @@ Per-tick signals
 ----------------
 
 A lead k is in use at tick n when ``usable_i[k] & lead_enable_i[k]`` is set
-at the strobe of tick n. Each lead counts its consecutive ticks in use in an
-8-bit counter that saturates at 255 and returns to zero on a tick out of use.
-The lead has joined at tick n when the counter, including tick n, is 255.
-The delay keeps the lead out of both signals while its filters settle after
-a short lead-off, which otherwise looks like a QRS complex. It does not cover
-every recovery. After a lead rails at full scale, the 0.5 Hz high-pass output
-recovers for well over a second, and its slope at the join can still reach
-that of a QRS upstroke. Let ``x_k[n]`` be the
-24-bit signed conditioned sample ``tick_i.sample[k]`` and ``z_k[n]`` the
-24-bit signed timing sample of lead k. Every per-lead register below is zero
-after reset.
+at the strobe of tick n. Only a joined lead adds to the energy and to the peak
+signal. A lead in use from the start of learning joins at its 255th
+consecutive tick in use, and a lead that comes back into use joins by the
+rules under lead join. Let ``x_k[n]`` be the 24-bit signed conditioned sample
+``tick_i.sample[k]`` and ``z_k[n]`` the 24-bit signed timing sample of lead k.
+Every per-lead register below is zero after reset.
 
 Energy
 ^^^^^^
@@ -220,10 +227,10 @@ detector keeps ``f_k[n-1]`` and ``f_k[n-2]``.
    * - Quantity
      - Definition
      - Width
-   * - low-pass, lead joined
+   * - low-pass, lead joined at n or waiting under the quiet rule
      - ``f_k[n] = f_k[n-1] + x_k[n] - (f_k[n-1] >>> 3)``
      - 27 bits signed
-   * - low-pass, lead not joined
+   * - low-pass, otherwise
      - ``f_k[n] = x_k[n] << 3``
      - 27 bits signed
    * - slope ``a_k[n]``
@@ -238,9 +245,11 @@ detector keeps ``f_k[n-1]`` and ``f_k[n-2]``.
      - 38 bits unsigned
 
 ``s`` is a first-order smoother with a 16-tick time constant and a gain of
-16. The low-pass follows the sample until the lead joins, so a lead that
-returns from lead-off adds no step to the energy. The low-pass runs on
-energy-blanked ticks as on any other.
+16. The low-pass follows the sample while the lead is out of use and until
+it joins or starts to wait under the quiet rule, so a lead that returns from
+lead-off adds no step to the energy. While the lead waits under the rule,
+``a_k[n]`` is computed as for a joined lead but left out of ``e[n]``. The
+low-pass runs on energy-blanked ticks as on any other.
 
 Timing peak signal
 ^^^^^^^^^^^^^^^^^^
@@ -602,6 +611,33 @@ A real-time beat that is not late, not paced and not settling gets an R-sync
 pulse. A search-back fiducial carries ``search_back`` set and every other
 flag and the fraction zero, and gets no pulse.
 
+Late beats
+^^^^^^^^^^
+
+A late beat is a defect of the detector, because the detector must decide
+every real-time beat before its pulse is due. ``late_count_o`` counts the
+real-time fiducials reported with ``late`` set, whatever their ``pacer`` and
+``settling`` flags. It is 16 bits wide, saturates at 65,535 and increments in
+the output cycle of the report, together with ``fiducial_valid_o``. A
+fiducial decided at tick T with apex tick ``Ft`` therefore counts when
+``T - Ft > D - 1``, with D of tick T, including a decision that reports the
+fallback. Search-back fiducials never count, because their ``late`` flag is
+zero.
+
+Paced and settling beats are counted too. They get no pulse for reasons of
+their own, but the lateness of a decision does not depend on them, and the
+paced beats are the broad complexes that are the most likely to be decided
+late. Leaving them out would hide exactly the defect that the counter is
+there to show. The flags in the beat record tell you which late beats were
+also paced or settling.
+
+``rst_ni`` and ``clear_i`` set the counter to zero. A learning restart, a
+pause expiry and a register change leave it. The specification's target is
+that no record listed under verification gives a late real-time fiducial,
+except ``qrs_late_count``, which is built to produce them. The benches take
+the late beats from the fiducial stream, so a clear in the middle of a record
+does not hide one.
+
 Sub-tick fraction
 -----------------
 
@@ -810,17 +846,130 @@ watermark never decreases. After a pause expiry the beat tracker can close
 the post-RR of the beat at A, because the watermark has passed its reported
 tick plus P.
 
+Lead join
+---------
+
+Each lead has a use count ``c_k`` (12 bits), a quiet count ``q_k`` (8 bits)
+and a joined bit. ``c_k`` counts the consecutive ticks in use, saturates at
+4,095 (``JoinWaitTicks``) and returns to zero on a tick out of use. A tick
+out of use also clears ``q_k`` and the joined bit. A joined lead stays joined
+for as long as it stays in use. ``q_k`` matters only before the lead joins and
+is cleared on the tick after the join.
+
+The quiet rule applies to lead k at tick n when all of these hold, each as it
+stands before tick n:
+
+- S (``join_quiet_i``) is not zero
+- tick n is not a learning tick
+- the level threshold L is not zero
+- at least one other lead is joined
+
+A lead waits under the rule at tick n when it is in use, has not joined before
+the tick and the rule applies to it. On each tick where lead k is in use and
+has not joined before the tick, ``q_k`` is updated as follows, with
+``a_k[n]`` of tick n as defined under energy and ``THR`` as it stands before
+tick n:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition at tick n, first that holds
+     - New ``q_k``
+   * - the quiet rule does not apply to lead k
+     - 0
+   * - tick n is energy-blanked
+     - unchanged
+   * - ``a_k[n]^2 <= THR >> 5`` (``JoinQuietShift``)
+     - ``q_k + 1``, saturating at 255
+   * - otherwise
+     - 0
+
+A lead in use that has not joined before tick n joins at tick n when ``c_k``,
+including tick n, is at least 255 (``JoinTicks``) and either of these holds:
+
+- the quiet rule does not apply to the lead at tick n
+- ``track[n]`` holds, ticks n and n - 1 are neither energy-blanked nor
+  timing-blanked, and either ``q_k`` after the update of tick n is at least S
+  or ``c_k`` is 4,095
+
+Because learning is over whenever the rule applies, ``track[n]`` here means
+that no detection is open before tick n and ``s[n-1] < THR >> 1``. Each tick
+counts as blanked by the window in force for it, so a window that arrives
+after a tick it covers does not hold back a join on that tick. There is no
+tick n - 1 after reset or ``clear_i``, and the first tick counts as if its
+previous tick were not blanked.
+
+The lead counts as joined for the whole of tick n, so ``e[n]`` and ``p[n]``
+include it, and ``joined_o`` shows the new bit in the output cycle of tick n.
+
+The use count keeps a returning lead out while the signal quality unit
+schedules the restore of its conditioning chain, which happens 18 ticks after
+the lead is usable again (see the signal quality page), and while the 21-tap
+timing FIR still holds decimator samples from before the lead came back. The
+quiet rule is added to the use count rather than put in its place. The count
+still sets the earliest join where no levels exist to compare with, it
+covers the timing branch, which is not restored, and it keeps the join of a
+lead in use from the start on the tick where it always was.
+
+The quiet rule makes the lead show that it has settled before it joins. A
+lead whose ``a_k^2`` stayed at ``THR >> 5`` would raise ``s`` to at most
+half the threshold by itself, because the smoother has a gain of 16, so it
+could not open a detection on its own. The noise and T waves of a settled
+lead lie well below this level and its QRS complexes well above it, so
+``q_k`` restarts at each complex of the lead and grows between complexes. S
+must therefore stay shorter than the quiet gap between complexes at the
+fastest rate. The reset value of 64 ticks (``JOIN_QUIET``) spans three mains
+periods and four time constants of the smoother, and it leaves room between
+broad complexes at 240 bpm. The restore itself is a step of the conditioned
+sample, so in practice ``q_k`` starts to grow a few tens of ticks after the
+restore.
+
+The rule protects the detection that the other leads already give. While no
+other lead is joined, the detector sees no energy at all, and a lead that
+waited for a quiet span would leave it blind for up to 4 s, long enough for
+pause expiries and missed beats. Such a lead therefore joins on its use count
+alone, as before. When two
+or more leads come back together with no lead joined, the leads that first
+reach 255 ticks in use join on their counts, and the others then wait under
+the rule.
+
+Under the rule a lead joins only where the detector's own test says that no
+complex is in progress, so it does not enter the peak signal in the middle of
+a complex and its baseline does not start on an upstroke. It also does not
+join on a blanked tick or the tick after one. Its baseline then starts from a
+timing sample that no pacer window covers, and the energy-blanked ticks, whose
+slope may carry a pacer pulse, hold ``q_k`` without adding to it. The limit
+of 4,095 on ``c_k`` bounds the wait. A lead that never finds a quiet span, for
+example because the levels were learned from noise alone and lie below the
+lead's own noise, still joins at the first tick allowed by the other
+conditions once ``c_k`` is 4,095, about 3.8 s after it reached 255.
+
+The rule does not apply while learning, because no levels exist yet, or while
+L is zero, which happens only after a learning period whose smoothed energy
+stayed below 8, for example because no lead was joined (the next pause
+expiry then restarts learning). A lead then joins on its use count alone, as
+before. A lead in use from reset or ``clear_i`` therefore joins at its 255th
+tick, inside the first learning period of at least 674 ticks, with the same
+low-pass values as before, and a record in which every lead stays in use
+from the start gives exactly the same results as before. A lead that comes
+back during learning joins on its use count, and when learning ends before
+that count reaches 255, the rule applies from the first tick past learning,
+with ``q_k`` starting from zero there. A learning restart leaves
+joined leads joined. Each lead has its own counts, so two leads that come back
+together join independently, each when its own condition holds.
+
 Reset and clear
 ---------------
 
 ``rst_ni`` and ``clear_i`` return every register to the state given above:
-learning restarts, the levels, smoother, use counters, low-pass filters,
-baselines, extremes, polarity scores and delay line are zero, the RR history
-holds 1,000, no window is held, ``since`` and the mains change counter are
-saturated, the counters, watermark, ``fiducial_o`` and ``rsync_o`` are zero
-and no detection, candidate, fit, R-sync event or latched timing sample is
-pending. A tick strobe or timing strobe in the same cycle as ``clear_i`` is
-ignored, and a tick being processed when ``clear_i`` rises is abandoned.
+learning restarts, the levels, smoother, use counts, quiet counts, joined
+bits, low-pass filters, baselines, extremes, polarity scores and delay line
+are zero, the RR history holds 1,000, no window is held, ``since`` and the
+mains change counter are saturated, the counters, watermark, ``fiducial_o``
+and ``rsync_o`` are zero and no detection, candidate, fit, R-sync event or
+latched timing sample is pending. A tick strobe or timing strobe in the same
+cycle as ``clear_i`` is ignored, and a tick being processed when ``clear_i``
+rises is abandoned.
 
 Order of work in one tick
 -------------------------
@@ -830,8 +979,9 @@ before it:
 
 1. Zeroing of stored peak values by the window in force, and the ``since``
    and mains change counters.
-2. ``e[n]``, ``s[n]``, ``d_k[n]`` and ``p[n]``, then the low-pass, baseline
-   and extreme updates.
+2. The low-pass ``f_k[n]`` and slope ``a_k[n]`` of every lead, then use
+   counts, quiet counts and joins, then ``e[n]``, ``s[n]``, ``d_k[n]`` and
+   ``p[n]``, then the baseline and extreme updates.
 3. Block shift and write of ``p[n]``, and ``p[n]`` into the delay line.
 4. Learning (on learning ticks nothing below runs, except the end of
    learning).
@@ -895,7 +1045,9 @@ that the R-sync rules give for every pulsed beat, and a drop counter of
 zero. ``qrs_model.py`` is a tick-level model written from this page. It runs
 on the same record after the simulation, with the cycle of every strobe, and
 every fiducial with its flags and fraction, every watermark change, every
-edge of ``rsync_o`` and the counters must match it exactly.
+edge of ``rsync_o`` and the counters must match it exactly. The counters
+compared include ``late_count_o``, and the joined bits are compared after
+every tick.
 
 You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
 
@@ -1075,6 +1227,56 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
    * - ``qrs_spacing``
      - ticks 32 to 72 cycles apart at random
      - same results as the model, outputs 28 cycles after each strobe
+
+The lead join and the late counter have the tests below. Each one also
+checks every output against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Record
+     - Checks
+   * - ``qrs_join_quiet``, ``qrs_join_quiet_off``
+     - one lead railed for 200 ms after learning and back with its notch
+       ringing (quality factor 10, 0.5 mV of mains), run with S of 64 and of 0
+     - with 64 the lead joins at the first tick that the quiet rule allows
+       and there is no false detection, with 0 it joins at ``c_k`` = 255
+   * - ``qrs_join_learning``
+     - a lead back 400 ticks and 100 ticks before the end of learning
+     - the first joins on its use count inside learning, the second under the
+       quiet rule after it
+   * - ``qrs_join_blank``
+     - a lead back while pacing pulses open windows every 300 ms
+     - ``q_k`` held on energy-blanked ticks, no join on a blanked tick or
+       on the tick after one
+   * - ``qrs_join_open``
+     - a lead whose join falls due while a detection is open
+     - the join waits for the first tick with no open detection and
+       ``s[n-1] < THR >> 1``
+   * - ``qrs_join_timeout``
+     - levels learned from noise alone, then, with the other leads joined, a
+       lead back with noise above ``THR >> 5``
+     - the lead joins when ``c_k`` reaches 4,095
+   * - ``qrs_join_240bpm``
+     - broad ventricular complexes at 240 bpm, one lead back
+     - the lead joins on a quiet span, before ``c_k`` reaches 4,095
+   * - ``qrs_join_two_leads``
+     - two leads back 10 ticks apart
+     - independent joins as the model gives them
+   * - ``qrs_join_all_noisy``
+     - all three leads back together with noise above ``THR >> 5``
+     - with no lead joined the leads join on their use counts, and no pause
+       expires
+   * - ``qrs_late_count``
+     - broad complexes at the smallest D, some of them paced and one in a
+       mains settling span, ``clear_i`` in mid-record
+     - ``late_count_o`` equals the late real-time fiducials, paced and
+       settling ones included, and is zero after the clear
+
+Every test prints the late real-time fiducials of its record. The
+statistical records still give one late beat (see the results below), so the
+target is not met yet.
 
 Results of the last run, on 70 tests:
 

@@ -23,18 +23,22 @@ module rbl_qrs_detector
     input  logic      [          11:0] refractory_i,
     input  logic      [          11:0] pause_i,
     input  logic      [          11:0] learn_ticks_i,
+    input  logic      [           7:0] join_quiet_i,
     output logic                       fiducial_valid_o,
     output fiducial_t                  fiducial_o,
     output tick_t                      watermark_o,
     output logic                       rsync_o,
     output logic      [          15:0] search_back_count_o,
     output logic      [          15:0] search_back_drop_count_o,
-    output logic                       search_back_drop_o
+    output logic                       search_back_drop_o,
+    output logic      [  NumLeads-1:0] joined_o,
+    output logic      [          15:0] late_count_o
 );
 
   localparam int unsigned SmoothWidth = 38;
   localparam int unsigned PeakWidth = 27;
   localparam int unsigned LevelDeltaWidth = SmoothWidth + 1;
+  localparam int unsigned LevelWidth = SmoothWidth - JoinQuietShift;
   localparam int unsigned LearnWidth = 12;
   localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned SpanAfter = 63;
@@ -77,6 +81,8 @@ module rbl_qrs_detector
   logic front_done;
   level_t smooth;
   peak_t peak;
+  logic join_allowed;
+  logic [NumLeads-1:0] joined;
   sample_t [NumLeads-1:0] timing_sample;
   logic energy_blank;
   logic timing_blank;
@@ -192,6 +198,9 @@ module rbl_qrs_detector
   // Lead selection
   assign in_use = usable_i & lead_enable_i;
 
+  // Let a returning lead wait for a quiet slope once levels exist
+  assign join_allowed = (join_quiet_i != '0) && !detect_q.learning && (level_threshold != '0);
+
   rbl_qrs_timing #(
       .PeakWidth (PeakWidth),
       .LineLength(LineLength)
@@ -236,12 +245,16 @@ module rbl_qrs_detector
       .settled_i      (detect_q.learning && learn_settled),
       .energy_blank_i (energy_blank),
       .timing_blank_i (timing_blank),
+      .join_allowed_i (join_allowed),
+      .join_span_i    (join_quiet_i),
+      .join_level_i   (LevelWidth'(threshold >> JoinQuietShift)),
       .learn_end_i    (front_done && learn_end),
       .vote_i         (front_done && decide),
       .forget_i       (front_done && (search_back || pause_expiry)),
       .done_o         (front_done),
       .smooth_o       (smooth),
-      .peak_o         (peak)
+      .peak_o         (peak),
+      .joined_o       (joined)
   );
 
   rbl_qrs_fit #(
@@ -632,13 +645,16 @@ module rbl_qrs_detector
       .width_i                 (width),
       .search_back_count_i     (search_back_count),
       .drop_count_i            (drop_count),
+      .joined_i                (joined),
       .fiducial_valid_o        (fiducial_valid_o),
       .fiducial_o              (fiducial_o),
       .watermark_o             (watermark_o),
       .rsync_o                 (rsync_o),
       .search_back_count_o     (search_back_count_o),
       .search_back_drop_count_o(search_back_drop_count_o),
-      .search_back_drop_o      (search_back_drop_o)
+      .search_back_drop_o      (search_back_drop_o),
+      .joined_o                (joined_o),
+      .late_count_o            (late_count_o)
   );
 
   // Assertions

@@ -4,7 +4,8 @@ module rbl_qrs_front
   import rbl_pkg::*;
 #(
     localparam int unsigned SmoothWidth = 38,
-    localparam int unsigned PeakWidth   = 27
+    localparam int unsigned PeakWidth   = 27,
+    localparam int unsigned LevelWidth  = SmoothWidth - JoinQuietShift
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -18,15 +19,18 @@ module rbl_qrs_front
     input  logic                      settled_i,
     input  logic                      energy_blank_i,
     input  logic                      timing_blank_i,
+    input  logic                      join_allowed_i,
+    input  logic    [            7:0] join_span_i,
+    input  logic    [ LevelWidth-1:0] join_level_i,
     input  logic                      learn_end_i,
     input  logic                      vote_i,
     input  logic                      forget_i,
     output logic                      done_o,
     output logic    [SmoothWidth-1:0] smooth_o,
-    output logic    [  PeakWidth-1:0] peak_o
+    output logic    [  PeakWidth-1:0] peak_o,
+    output logic    [   NumLeads-1:0] joined_o
 );
 
-  localparam int unsigned JoinWidth = 8;
   localparam int unsigned FilterShift = 3;
   localparam int unsigned FilterWidth = SampleWidth + FilterShift;
   localparam int unsigned SlopeShift = 8 + FilterShift;
@@ -72,9 +76,14 @@ module rbl_qrs_front
     logic settled;
     logic energy_blank;
     logic timing_blank;
+    logic blank_previous;
+    logic join_allowed;
+    logic [7:0] join_span;
+    logic [LevelWidth-1:0] join_level;
+    logic [NumLeads-1:0] joined_before;
     filter_t [NumLeads-1:0] filter;
     filter_t [NumLeads-1:0] older;
-    logic [NumLeads-1:0][JoinWidth-1:0] use_count;
+    logic [SquareWidth-1:0] square;
     baseline_t [NumLeads-1:0] baseline;
     extreme_t [NumLeads-1:0] high;
     extreme_t [NumLeads-1:0] low;
@@ -91,12 +100,18 @@ module rbl_qrs_front
   state_t state_q;
   state_t state_d;
   logic [1:0] lead;
+  logic [1:0] lead_b;
+  logic step_b;
 
   sample_t sample;
   sample_t timing;
-  logic use_now;
-  logic [JoinWidth-1:0] use_count_next;
+  logic running;
   logic use_joined;
+  logic [NumLeads-1:0] joined;
+  logic [SquareWidth-1:0] energy_term;
+  logic [PeakWidth-1:0] peak_term;
+  logic [EnergyWidth-1:0] energy_total;
+  logic [PeakWidth-1:0] peak_total;
   filter_t filter;
   filter_t filter_next;
   slope_difference_t slope_difference;
@@ -111,36 +126,52 @@ module rbl_qrs_front
   logic negative;
   baseline_t baseline_next;
 
+  // Take the slope of one lead per cycle and join the lead before it on the registered square
   always_comb begin
     unique case (state_q.phase)
       PhaseLead1: lead = 2'd1;
       PhaseLead2: lead = 2'd2;
       default: lead = 2'd0;
     endcase
+    unique case (state_q.phase)
+      PhaseLead2: lead_b = 2'd1;
+      PhaseSmooth: lead_b = 2'd2;
+      default: lead_b = 2'd0;
+    endcase
   end
 
-  assign sample  = state_q.sample[lead];
-  assign timing  = state_q.timing[lead];
-  assign use_now = state_q.in_use[lead];
+  assign step_b = state_q.phase inside {PhaseLead1, PhaseLead2, PhaseSmooth};
 
-  // Count ticks in use, so a lead joins only once its conditioning has settled
-  always_comb begin
-    if (!use_now) begin
-      use_count_next = '0;
-    end else if (state_q.use_count[lead] != '1) begin
-      use_count_next = state_q.use_count[lead] + 1'b1;
-    end else begin
-      use_count_next = state_q.use_count[lead];
-    end
-  end
+  rbl_qrs_join #(
+      .SquareWidth(SquareWidth),
+      .LevelWidth (LevelWidth)
+  ) u_join (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .in_use_i       (state_q.in_use),
+      .joined_before_i(state_q.joined_before),
+      .allowed_i      (state_q.join_allowed),
+      .track_i        (state_q.track),
+      .energy_blank_i (state_q.energy_blank),
+      .near_blank_i   (state_q.energy_blank || state_q.timing_blank || state_q.blank_previous),
+      .span_i         (state_q.join_span),
+      .level_i        (state_q.join_level),
+      .lead_a_i       (lead),
+      .running_o      (running),
+      .step_i         (step_b),
+      .lead_b_i       (lead_b),
+      .square_i       (state_q.square),
+      .join_o         (use_joined),
+      .joined_o       (joined)
+  );
 
-  assign use_joined = (use_count_next == '1);
+  assign sample = state_q.sample[lead];
   assign filter = state_q.filter[lead];
-  assign baseline = state_q.baseline[lead];
 
-  // Low-pass the lead, restarting from the sample when it joins
+  // Low-pass the lead, restarting from the sample until it joins or waits
   always_comb begin
-    if (use_joined) begin
+    if (running) begin
       filter_next = filter + FilterWidth'(sample) - (filter >>> FilterShift);
     end else begin
       filter_next = FilterWidth'(sample) <<< FilterShift;
@@ -156,15 +187,17 @@ module rbl_qrs_front
   assign square = slope * slope;
 
   // Timing deviation from the held baseline, in the lead's polarity
+  assign timing = state_q.timing[lead_b];
+  assign baseline = state_q.baseline[lead_b];
   assign baseline_value = SampleWidth'(baseline >>> BaselineShift);
   assign deviation = DeviationWidth'(timing) - DeviationWidth'($signed(baseline_value));
-  assign mode = polarity_e'(state_q.polarity_mode[2*lead+:2]);
+  assign mode = polarity_e'(state_q.polarity_mode[2*lead_b+:2]);
 
   always_comb begin
     unique case (mode)
       PolarityPositive: negative = 1'b0;
       PolarityNegative: negative = 1'b1;
-      default: negative = state_q.score[lead][PolarityWidth-1];
+      default: negative = state_q.score[lead_b][PolarityWidth-1];
     endcase
   end
 
@@ -181,6 +214,12 @@ module rbl_qrs_front
     end
   end
 
+  // Energy and peak terms of a joined lead
+  assign energy_term = (use_joined && !state_q.energy_blank) ? state_q.square : '0;
+  assign peak_term = (use_joined && !oriented[DeviationWidth-1]) ? PeakWidth'(oriented) : '0;
+  assign energy_total = state_q.energy + EnergyWidth'(energy_term);
+  assign peak_total = state_q.peak_sum + peak_term;
+
   // Sequence the three leads and the smoother
   always_comb begin
     state_d = state_q;
@@ -196,43 +235,51 @@ module rbl_qrs_front
           state_d.settled = settled_i;
           state_d.energy_blank = energy_blank_i;
           state_d.timing_blank = timing_blank_i;
+          state_d.blank_previous = state_q.energy_blank || state_q.timing_blank;
+          state_d.join_allowed = join_allowed_i;
+          state_d.join_span = join_span_i;
+          state_d.join_level = join_level_i;
+          state_d.joined_before = joined;
           state_d.energy = '0;
           state_d.peak_sum = '0;
           state_d.phase = PhaseLead0;
         end
       end
-      PhaseLead0, PhaseLead1, PhaseLead2: begin
-        if (use_joined && !state_q.energy_blank) begin
-          state_d.energy = state_q.energy + EnergyWidth'(square);
-        end
-        if (use_joined && !oriented[DeviationWidth-1]) begin
-          state_d.peak_sum = state_q.peak_sum + PeakWidth'(oriented);
+      PhaseLead0, PhaseLead1, PhaseLead2, PhaseSmooth: begin
+        if (state_q.phase != PhaseSmooth) begin
+          state_d.filter[lead] = filter_next;
+          state_d.older[lead] = filter;
+          state_d.square = square;
         end
 
-        // Take the extremes while the baseline is held and over settled learning
-        if (use_joined && (!state_q.track || state_q.settled)) begin
-          if (!deviation[DeviationWidth-1] && extreme_t'(deviation) > state_q.high[lead]) begin
-            state_d.high[lead] = extreme_t'(deviation);
+        if (step_b) begin
+          state_d.energy   = energy_total;
+          state_d.peak_sum = peak_total;
+
+          // Take the extremes while the baseline is held and over settled learning
+          if (use_joined && (!state_q.track || state_q.settled)) begin
+            if (!deviation[DeviationWidth-1] && extreme_t'(deviation) > state_q.high[lead_b]) begin
+              state_d.high[lead_b] = extreme_t'(deviation);
+            end
+            if (deviation[DeviationWidth-1] && extreme_t'(-deviation) > state_q.low[lead_b]) begin
+              state_d.low[lead_b] = extreme_t'(-deviation);
+            end
           end
-          if (deviation[DeviationWidth-1] && extreme_t'(-deviation) > state_q.low[lead]) begin
-            state_d.low[lead] = extreme_t'(-deviation);
+          if (!use_joined) begin
+            state_d.score[lead_b] = '0;
           end
+          state_d.baseline[lead_b] = baseline_next;
         end
-        if (!use_joined) begin
-          state_d.score[lead] = '0;
+
+        if (state_q.phase == PhaseSmooth) begin
+          state_d.smooth = state_q.smooth - (state_q.smooth >> SmoothShift)
+                         + SmoothWidth'(energy_total);
+          state_d.peak = state_q.timing_blank ? '0 : peak_total;
+          state_d.done = 1'b1;
+          state_d.phase = PhaseIdle;
+        end else begin
+          state_d.phase = phase_e'(state_q.phase + 3'd1);
         end
-        state_d.filter[lead] = filter_next;
-        state_d.older[lead] = filter;
-        state_d.baseline[lead] = baseline_next;
-        state_d.use_count[lead] = use_count_next;
-        state_d.phase = phase_e'(state_q.phase + 3'd1);
-      end
-      PhaseSmooth: begin
-        state_d.smooth = state_q.smooth - (state_q.smooth >> SmoothShift)
-                       + SmoothWidth'(state_q.energy);
-        state_d.peak = state_q.timing_blank ? '0 : state_q.peak_sum;
-        state_d.done = 1'b1;
-        state_d.phase = PhaseIdle;
       end
       default: state_d.phase = PhaseIdle;
     endcase
@@ -243,7 +290,7 @@ module rbl_qrs_front
       difference = polarity_t'(state_q.high[index]) - polarity_t'(state_q.low[index]);
       if (learn_end_i) begin
         state_d.score[index] = difference;
-      end else if (vote_i && state_q.use_count[index] == '1) begin
+      end else if (vote_i && joined[index]) begin
         state_d.score[index] = state_q.score[index] - (state_q.score[index] >>> PolarityShift)
                              + difference;
       end
@@ -269,6 +316,7 @@ module rbl_qrs_front
   assign done_o   = state_q.done;
   assign smooth_o = state_q.smooth;
   assign peak_o   = state_q.peak;
+  assign joined_o = joined;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -284,6 +332,10 @@ module rbl_qrs_front
 
   a_done_single :
   assert property (@(posedge clk_i) disable iff (assert_reset) state_q.done |=> !state_q.done);
+
+  a_joined_in_use :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    state_q.done |-> (joined & ~state_q.in_use) == '0);
 
   a_events_idle :
   assert property (@(posedge clk_i) disable iff (assert_off)

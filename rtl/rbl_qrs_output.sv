@@ -24,13 +24,16 @@ module rbl_qrs_output
     input  logic      [           7:0] width_i,
     input  logic      [          15:0] search_back_count_i,
     input  logic      [          15:0] drop_count_i,
+    input  logic      [  NumLeads-1:0] joined_i,
     output logic                       fiducial_valid_o,
     output fiducial_t                  fiducial_o,
     output tick_t                      watermark_o,
     output logic                       rsync_o,
     output logic      [          15:0] search_back_count_o,
     output logic      [          15:0] search_back_drop_count_o,
-    output logic                       search_back_drop_o
+    output logic                       search_back_drop_o,
+    output logic      [  NumLeads-1:0] joined_o,
+    output logic      [          15:0] late_count_o
 );
 
   localparam int unsigned OutputLatency = 28;
@@ -51,6 +54,7 @@ module rbl_qrs_output
     tick_t watermark;
     logic drop;
     short_t now;
+    logic [NumLeads-1:0] joined;
   } pending_t;
 
   typedef struct packed {
@@ -60,6 +64,8 @@ module rbl_qrs_output
     logic [15:0] search_back_count;
     logic [15:0] drop_count;
     logic drop;
+    logic [NumLeads-1:0] joined;
+    logic [15:0] late_count;
   } output_t;
 
   pending_t pending_q;
@@ -90,6 +96,7 @@ module rbl_qrs_output
       pending_d.watermark = watermark_i;
       pending_d.drop = drop_i;
       pending_d.now = now_i;
+      pending_d.joined = joined_i;
     end
     if (clear_i) begin
       pending_d = '0;
@@ -113,6 +120,12 @@ module rbl_qrs_output
       output_d.search_back_count = search_back_count_i;
       output_d.drop_count = drop_count_i;
       output_d.drop = pending_q.drop;
+      output_d.joined = pending_q.joined;
+
+      // Count late real-time reports, saturating
+      if (pending_q.report && pending_q.fiducial.late && output_q.late_count != '1) begin
+        output_d.late_count = output_q.late_count + 1'b1;
+      end
     end
     if (clear_i) begin
       output_d = '0;
@@ -152,6 +165,8 @@ module rbl_qrs_output
   assign search_back_count_o = output_q.search_back_count;
   assign search_back_drop_count_o = output_q.drop_count;
   assign search_back_drop_o = output_q.drop;
+  assign joined_o = output_q.joined;
+  assign late_count_o = output_q.late_count;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -181,6 +196,20 @@ module rbl_qrs_output
   a_step_before_output :
   assert property (@(posedge clk_i) disable iff (assert_off)
     step_i |-> pending_q.latency != '0 && !publish);
+
+  a_late_count_steps :
+  assert property (@(posedge clk_i) disable iff (assert_off) 1'b1 |=> output_q.late_count == $past(
+      output_q.late_count
+  ) || (output_q.late_count == $past(
+      output_q.late_count
+  ) + 1'b1 && output_q.fiducial_valid && output_q.fiducial.late));
+
+  a_late_only_real_time :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    output_q.fiducial_valid && output_q.fiducial.late |-> !output_q.fiducial.search_back);
+
+  a_joined_at_publish :
+  assert property (@(posedge clk_i) disable iff (assert_off) !publish |=> $stable(output_q.joined));
 `endif
 
 endmodule
