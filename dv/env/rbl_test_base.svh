@@ -40,6 +40,15 @@ class rbl_test_base;
     this.scoreboard = scoreboard;
     ecg = new();
     foreach (modulators[lead]) modulators[lead] = new();
+    add_lead_return_registers();
+  endfunction
+
+  // Lead return registers of the interface page
+  static function void add_lead_return_registers();
+    rbl_apb_driver::register_offset["LEAD_RESTORES"] = 'h074;
+    rbl_apb_driver::register_offset["RSYNC_LATE"] = 'h09C;
+    rbl_apb_driver::register_offset["JOIN_QUIET"] = 'h0A4;
+    rbl_apb_driver::register_offset["LEAD_JOINED"] = 'h0A8;
   endfunction
 
   // Test steps that a test overrides
@@ -90,6 +99,7 @@ class rbl_test_base;
       end
       "PRE_FIDUCIAL": scoreboard.beat.set_pre_fiducial(value);
       "LEARN_TICKS": scoreboard.signal.set_learn_ticks(value[11:0]);
+      "JOIN_QUIET": scoreboard.signal.set_join_quiet(value[7:0]);
       "REFRACTORY": scoreboard.signal.set_refractory(value);
       "RSYNC_DELAY": scoreboard.signal.set_rsync_delay(value);
       "RSYNC_WIDTH": scoreboard.signal.set_rsync_width(value);

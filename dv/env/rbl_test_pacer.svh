@@ -22,7 +22,8 @@ class rbl_test_pacer extends rbl_test_base;
     super.new(tb, apb, memory, scoreboard);
     this.kind = kind;
     name = (kind == PacerCorners) ? "pacer_corners" : (kind == PacerLeadOffWindow) ? "lead_off_window" : "pacer_record";
-    seconds = (kind == PacerCorners) ? 9.5 : (kind == PacerLeadOffWindow) ? 5.0 : 8.0;
+    // Run the lead-off record long enough for two verdicts from its real beats
+    seconds = (kind == PacerCorners) ? 9.5 : (kind == PacerLeadOffWindow) ? 6.0 : 8.0;
     minimum_verdicts = 2;
     mixed = new();
     ecg = mixed;
@@ -106,6 +107,35 @@ class rbl_test_pacer extends rbl_test_base;
     set_run(1);
     run_for(seconds);
     if (kind == PacerRecord) check_count();
+    if (kind == PacerLeadOffWindow) check_lead_return();
+  endtask
+
+  // Compare RSYNC_LATE and LEAD_RESTORES with the model, which must have restored lead 1 once
+  bit lead_return_passed;
+
+  task check_lead_return();
+    logic [31:0] late;
+    logic [31:0] restores;
+    logic [31:0] expected;
+    bit late_error;
+    bit restores_error;
+    apb.read_register("RSYNC_LATE", late, late_error);
+    apb.read_register("LEAD_RESTORES", restores, restores_error);
+    expected = {8'h0, scoreboard.signal.quality.restore_count[2], scoreboard.signal.quality.restore_count[1],
+                scoreboard.signal.quality.restore_count[0]};
+    $display("test %s: RSYNC_LATE %0d, model %0d", name, late, scoreboard.signal.qrs.late_count);
+    $display("test %s: LEAD_RESTORES %06x, model %06x", name, restores, expected);
+    lead_return_passed = 1;
+    if (late_error || late != 32'(scoreboard.signal.qrs.late_count)) begin
+      scoreboard.fail("register", $sformatf("RSYNC_LATE read %0d%s, model %0d", late, late_error ? " with pslverr" : "",
+                      scoreboard.signal.qrs.late_count));
+      lead_return_passed = 0;
+    end
+    if (restores_error || restores != expected || expected[15:8] == 0) begin
+      scoreboard.fail("register", $sformatf("LEAD_RESTORES read %06x%s, model %06x with lead 1 restored", restores,
+                      restores_error ? " with pslverr" : "", expected));
+      lead_return_passed = 0;
+    end
   endtask
 
   // Compare PACER_COUNT with the marks seen
@@ -139,7 +169,7 @@ class rbl_test_pacer extends rbl_test_base;
 
     case (kind)
       PacerCorners: if (!native_rsync()) passed = 0;
-      PacerLeadOffWindow: if (!lead_off_in_mask()) passed = 0;
+      PacerLeadOffWindow: if (!lead_off_in_mask() || !lead_return_passed) passed = 0;
       default: ;
     endcase
     return passed;

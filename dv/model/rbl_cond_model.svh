@@ -39,6 +39,7 @@ class rbl_cond_model;
   bit commit_pending;
   logic [3:0] beat_shift = 4'd8;
   int unsigned commits;
+  int unsigned restores;
 
   // States per lead and section
   longint x1[NumLeads][Sections];
@@ -151,8 +152,8 @@ class rbl_cond_model;
     x2[lead][section] = saturate(accumulator + term(sigma, coefficient[A2]));
   endfunction
 
-  // Filter one tick of all leads
-  function cond_sample_t process(dec_sample_t in, tick_t index);
+  // Filter one tick of all leads, restoring the sections of the leads in restore to (v, 0)
+  function cond_sample_t process(dec_sample_t in, tick_t index, logic [NumLeads-1:0] restore = '0);
     cond_sample_t out;
     longint v;
     longint rounded;
@@ -168,8 +169,15 @@ class rbl_cond_model;
     out.saturated = in.saturated;
     for (int lead = 0; lead < NumLeads; lead++) begin
       v = longint'(in.sample[lead]) <<< FractionBits;
+      if (restore[lead]) restores++;
       for (int section = 0; section < Sections; section++)
-        if (!active.bypass[section]) run_section(lead, section, v);
+        if (!active.bypass[section]) begin
+          if (restore[lead]) begin
+            x1[lead][section] = v;
+            x2[lead][section] = 0;
+          end
+          run_section(lead, section, v);
+        end
 
       rounded = (v + (longint'(1) <<< (FractionBits - 1))) >>> FractionBits;
       if (rounded > 8388607) rounded = 8388607;

@@ -5,6 +5,10 @@ class rbl_qrs_model;
   localparam int unsigned LearnTicksMin = 674;
   localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned JoinTicks = 255;
+  localparam int unsigned JoinWaitTicks = 4095;
+  localparam int unsigned JoinQuietShift = 5;
+  localparam int unsigned QuietMax = 255;
+  localparam int unsigned LateMax = 65535;
   localparam int unsigned SpanTicks = 64;
   localparam longint unsigned HistoryReach = 3967;
   localparam longint unsigned ThresholdFloor = 16;
@@ -44,6 +48,13 @@ class rbl_qrs_model;
     int unsigned offset;
   } event_t;
 
+  // Joined leads and late count after a tick
+  typedef struct {
+    tick_t tick;
+    logic [NumLeads-1:0] joined;
+    logic [15:0] late_count;
+  } status_t;
+
   // Registers
   logic [5:0] rsync_delay = 6'd25;
   logic [7:0] rsync_width = 8'd10;
@@ -52,9 +63,12 @@ class rbl_qrs_model;
   logic [11:0] learn_ticks = 12'd2560;
   logic [NumLeads-1:0] lead_enable = '1;
   logic [2*NumLeads-1:0] polarity_mode = '0;
+  logic [7:0] join_quiet = 8'd64;
 
   // Per-lead state
   int unsigned use_count[NumLeads];
+  int unsigned quiet_count[NumLeads];
+  bit joined_lead[NumLeads];
   longint lowpass[NumLeads][2];
   longint baseline[NumLeads];
   longint high_extreme[NumLeads];
@@ -63,6 +77,7 @@ class rbl_qrs_model;
   longint unsigned smoothed;
   longint unsigned smoothed_history[2];
   bit previous_blank;
+  bit previous_timing_blank;
   bit previous_learning;
 
   // Levels and learning
@@ -119,6 +134,9 @@ class rbl_qrs_model;
   tick_t watermark = '0;
   int unsigned search_back_count;
   int unsigned search_back_drop_count;
+  int unsigned late_count;
+  logic [NumLeads-1:0] joined_mask;
+  status_t statuses[$];
   fiducial_t fiducials[$];
   tick_t apex_ticks[$];
   tick_t decision_ticks[$];
@@ -136,6 +154,8 @@ class rbl_qrs_model;
   function void reset();
     foreach (use_count[lead]) begin
       use_count[lead] = 0;
+      quiet_count[lead] = 0;
+      joined_lead[lead] = 1'b0;
       lowpass[lead][0] = 0;
       lowpass[lead][1] = 0;
       baseline[lead] = 0;
@@ -147,6 +167,7 @@ class rbl_qrs_model;
     smoothed_history[0] = 0;
     smoothed_history[1] = 0;
     previous_blank = 1'b0;
+    previous_timing_blank = 1'b0;
     previous_learning = 1'b1;
     learning_active = 1'b1;
     learning_count = 0;
@@ -181,6 +202,8 @@ class rbl_qrs_model;
     set_watermark('0, '0);
     search_back_count = 0;
     search_back_drop_count = 0;
+    late_count = 0;
+    joined_mask = '0;
   endfunction
 
   function void empty_blocks();
@@ -408,7 +431,13 @@ class rbl_qrs_model;
     bit reported = 1'b0;
     bit real_time_report = 1'b0;
     bit was_open = open;
-    logic [NumLeads-1:0] joined_mask = '0;
+    bit joined_before[NumLeads] = joined_lead;
+    bit levels_known = (join_quiet != 0) && !learning && (level_limit != 0);
+    bit quiet_rule;
+    bit join_allowed;
+    longint unsigned quiet_limit = limit >> JoinQuietShift;
+    bit waiting;
+    longint running;
     int unsigned delay = delay_value();
     int unsigned deadline;
     entry_t delayed;
@@ -423,14 +452,42 @@ class rbl_qrs_model;
     mains_seen = 1'b1;
     previous_mains = mains_60;
 
-    // Energy and peak signal, then the low-pass, baseline and extreme updates
+    // Use counts, quiet counts and joins, then the energy and peak signal, then the low-pass,
+    // baseline and extreme updates. Under the quiet rule a lead joins only where no complex is in
+    // progress and neither this tick nor the one before is blanked.
+    join_allowed = track && !energy_blank && !timing_blank && !previous_blank && !previous_timing_blank;
     foreach (joined[lead]) begin
-      if (usable[lead] && lead_enable[lead]) use_count[lead] = (use_count[lead] < JoinTicks) ? use_count[lead] + 1 : JoinTicks;
-      else use_count[lead] = 0;
-      joined[lead] = (use_count[lead] == JoinTicks);
-      joined_mask[lead] = joined[lead];
       sample = longint'(bus.sample[lead]);
-      filtered = joined[lead] ? lowpass[lead][0] + sample - (lowpass[lead][0] >>> 3) : sample <<< 3;
+      running = lowpass[lead][0] + sample - (lowpass[lead][0] >>> 3);
+      waiting = 1'b0;
+
+      // The rule applies only while another lead was joined before the tick
+      quiet_rule = 1'b0;
+      foreach (joined_before[other]) if (other != lead && joined_before[other]) quiet_rule = levels_known;
+      if (!(usable[lead] && lead_enable[lead])) begin
+        use_count[lead] = 0;
+        quiet_count[lead] = 0;
+        joined_lead[lead] = 1'b0;
+      end else begin
+        use_count[lead] = (use_count[lead] < JoinWaitTicks) ? use_count[lead] + 1 : JoinWaitTicks;
+        if (joined_lead[lead]) begin
+          quiet_count[lead] = 0;
+        end else begin
+          waiting = quiet_rule;
+          slope = (running > lowpass[lead][1]) ? running - lowpass[lead][1] : lowpass[lead][1] - running;
+          slope = slope >> 11;
+          if (!quiet_rule) quiet_count[lead] = 0;
+          else if (!energy_blank)
+            quiet_count[lead] = (slope * slope > quiet_limit) ? 0 : (quiet_count[lead] < QuietMax) ? quiet_count[lead] + 1 : QuietMax;
+          if (use_count[lead] >= JoinTicks &&
+              (!quiet_rule || (join_allowed &&
+                               (quiet_count[lead] >= join_quiet || use_count[lead] == JoinWaitTicks))))
+            joined_lead[lead] = 1'b1;
+        end
+      end
+      joined[lead] = joined_lead[lead];
+      joined_mask[lead] = joined[lead];
+      filtered = (joined[lead] || waiting) ? running : sample <<< 3;
       level = baseline[lead] >>> 6;
       deviation[lead] = longint'(timing[lead]) - level;
       if (joined[lead]) begin
@@ -502,7 +559,7 @@ class rbl_qrs_model;
         eligible_start = n + 1;
         set_watermark(n, n - TimingDelayTicks);
       end
-      finish_tick(n, smoothed_now, energy_blank, 1'b1);
+      finish_tick(n, smoothed_now, energy_blank, timing_blank, 1'b1);
       return;
     end
 
@@ -556,6 +613,7 @@ class rbl_qrs_model;
       reported = 1'b1;
       real_time_report = 1'b1;
       report(chosen.tick, n, 1'b0, late, paced, settling, fraction, mains_60);
+      if (late) late_count = (late_count < LateMax) ? late_count + 1 : LateMax;
       next_signal = approach(signal_level, energy_peak, 3);
       if (!late && !paced && !settling) begin
         rise_pending = 1'b1;
@@ -614,13 +672,19 @@ class rbl_qrs_model;
         if (joined[lead])
           polarity_score[lead] = polarity_score[lead] - (polarity_score[lead] >>> 3) + (high_extreme[lead] - low_extreme[lead]);
     if (reported) reset_extremes();
-    finish_tick(n, smoothed_now, energy_blank, 1'b0);
+    finish_tick(n, smoothed_now, energy_blank, timing_blank, 1'b0);
   endfunction
 
   // R-sync events of the tick and the short histories
-  function void finish_tick(tick_t n, longint unsigned smoothed_now, bit blank, bit learning);
+  function void finish_tick(tick_t n, longint unsigned smoothed_now, bit blank, bit timing_blank, bit learning);
     bit fall_now = fall_pending && fall.tick == n;
     bit rise_now = rise_pending && rise.tick == n;
+    status_t status;
+
+    status.tick = n;
+    status.joined = joined_mask;
+    status.late_count = 16'(late_count);
+    statuses.push_back(status);
 
     // A rise cancels a fall still pending; a fall earlier in the tick happens first
     if (fall_now && (!rise_now || fall.offset < rise.offset)) begin
@@ -638,6 +702,7 @@ class rbl_qrs_model;
     smoothed_history[1] = smoothed_history[0];
     smoothed_history[0] = smoothed_now;
     previous_blank = blank;
+    previous_timing_blank = timing_blank;
     previous_learning = learning;
   endfunction
 

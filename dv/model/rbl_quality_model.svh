@@ -4,6 +4,7 @@ class rbl_quality_model;
 
   localparam int unsigned FlatBlock = 2048;
   localparam int unsigned NoiseBlock = 256;
+  localparam int unsigned RestoreDelay = 18;
 
   // Registers
   logic [7:0] debounce = 8'd16;
@@ -29,6 +30,13 @@ class rbl_quality_model;
   longint noise_sum[NumLeads];
   bit noise_flag[NumLeads];
 
+  // Lead return and restore requests
+  bit returning[NumLeads];
+  int unsigned return_count[NumLeads];
+  bit restore_mark[NumLeads];
+  logic [NumLeads-1:0] restore;
+  logic [7:0] restore_count[NumLeads];
+
   function new();
     reset();
   endfunction
@@ -46,7 +54,12 @@ class rbl_quality_model;
       noise_sum[lead] = 0;
       history[lead][0] = 0;
       history[lead][1] = 0;
+      returning[lead] = 1'b0;
+      return_count[lead] = 0;
+      restore_mark[lead] = 1'b0;
+      restore_count[lead] = '0;
     end
+    restore = '0;
     tick_count = 0;
     start_flat_block();
   endfunction
@@ -116,6 +129,25 @@ class rbl_quality_model;
       out.quality[lead].noise = noise_flag[lead];
       usable[lead] = !out.quality[lead].lead_off && !out.quality[lead].saturation;
       run_hit[lead] = 1'b0;
+
+      // Mark the ticks from the return through the restore tick as saturated
+      if (usable[lead] && restore_mark[lead]) out.quality[lead].saturation = 1'b1;
+      if (!usable[lead]) restore_mark[lead] = 1'b1;
+      else if (restore[lead]) restore_mark[lead] = 1'b0;
+
+      // Ask for a restore once the decimator output holds no flagged input
+      restore[lead] = 1'b0;
+      if (!usable[lead]) begin
+        returning[lead] = 1'b1;
+        return_count[lead] = 0;
+      end else if (returning[lead] && return_count[lead] + 1 == RestoreDelay) begin
+        restore[lead] = 1'b1;
+        restore_count[lead]++;
+        returning[lead] = 1'b0;
+        return_count[lead] = 0;
+      end else if (returning[lead]) begin
+        return_count[lead]++;
+      end
     end
 
     if (tick_count % FlatBlock == FlatBlock - 1) start_flat_block();

@@ -73,6 +73,7 @@ class rbl_signal_model;
   watermark_t watermark_queue[$];
   tick_t rsync_queue[$];
   rbl_qrs_model::edge_t rsync_edge_queue[$];
+  rbl_qrs_model::status_t status_queue[$];
   timing_t timing_queue[$];
   pacer_mark_t mark_queue[$];
   blank_t blank_queue[$];
@@ -191,6 +192,10 @@ class rbl_signal_model;
     qrs.polarity_mode = value;
   endfunction
 
+  function void set_join_quiet(logic [7:0] value);
+    qrs.join_quiet = value;
+  endfunction
+
   function void set_pacer_enable(bit value);
     pacer.enable = value;
   endfunction
@@ -282,7 +287,7 @@ class rbl_signal_model;
   // Run the conditioning program at the decimator strobe
   function void condition(ref pending_t entry);
     dec_queue.push_back(entry.sample);
-    entry.conditioned = cond.process(entry.sample, timebase);
+    entry.conditioned = cond.process(entry.sample, timebase, quality.restore);
     entry.conditioned_done = 1'b1;
     entry.mains_60 = cond.mains_60();
     entry.timing_wait = TimingBits;
@@ -310,6 +315,7 @@ class rbl_signal_model;
     while (qrs.watermarks.size() != 0) watermark_queue.push_back(qrs.watermarks.pop_front());
     while (qrs.rsync_starts.size() != 0) rsync_queue.push_back(qrs.rsync_starts.pop_front());
     while (qrs.rsync_edges.size() != 0) rsync_edge_queue.push_back(qrs.rsync_edges.pop_front());
+    while (qrs.statuses.size() != 0) status_queue.push_back(qrs.statuses.pop_front());
   endfunction
 
   // Expected tick of a modulator-input time

@@ -48,13 +48,15 @@ def accumulate(pairs):
     return total
 
 
-def exact_tick(states, sections, bypass, sample):
+def exact_tick(states, sections, bypass, sample, restore=False):
     """One lead through the microprogram in integer arithmetic."""
     v = accumulate([(PLUS_ONE, sample << FRACTION_BITS)])
     for section in range(3):
         if (bypass >> section) & 1:
             continue
         a1, a2, d, c1, c2 = sections[section]
+        if restore:
+            states[section] = [v, 0]
         x1, x2 = states[section]
         sigma = accumulate([(PLUS_ONE, v), (MINUS_ONE, x1), (MINUS_ONE, x2)])
         v = accumulate([(c1, x1), (c2, x2), (d, sigma)])
@@ -103,6 +105,9 @@ def main():
     states = np.zeros((3, 2, 3))
     exact_states = [[[0, 0] for _ in range(3)] for _ in range(3)]
     mismatches = 0
+    unsteady = 0
+    restores = 0
+    steady = [None] * 3
     current = None
     worst = {}
     worst_all = 0.0
@@ -119,12 +124,18 @@ def main():
             name = label(bypass, words)
             current = number
 
+        # Restore mask of the tick, absent in files without restores
+        restore = int(row[9]) if len(row) > 9 else 0
+
         # Run the three sections in double precision
         value = row[2:5].astype(float)
         for section in range(3):
             if (bypass >> section) & 1:
                 continue
             a1, a2, d, c1, c2 = coef[section]
+            for lead in range(3):
+                if (restore >> lead) & 1:
+                    states[section, :, lead] = (value[lead], 0.0)
             x1, x2 = states[section]
             sigma = value - x1 - x2
             value = d * sigma + c1 * x1 + c2 * x2
@@ -134,11 +145,26 @@ def main():
 
         # Integer model of the same program
         for lead in range(3):
-            exact = exact_tick(exact_states[lead], pairs, bypass, int(row[2 + lead]))
+            restored = bool((restore >> lead) & 1)
+            restores += restored
+            exact = exact_tick(exact_states[lead], pairs, bypass, int(row[2 + lead]), restored)
             if exact != row[5 + lead]:
                 if mismatches < 5:
                     print(f"tick {row[1]} lead {lead}: got {row[5 + lead]}, bit-exact {exact}")
                 mismatches += 1
+
+            # A constant input keeps the output of its restore tick within one epoch
+            if restored:
+                steady[lead] = (number, int(row[2 + lead]), int(row[5 + lead]))
+            elif steady[lead] is not None:
+                if steady[lead][:2] != (number, int(row[2 + lead])):
+                    steady[lead] = None
+                elif int(row[5 + lead]) != steady[lead][2]:
+                    if unsteady < 5:
+                        print(f"tick {row[1]} lead {lead}: output {row[5 + lead]} moved from "
+                              f"{steady[lead][2]} after a restore at a constant input")
+                    unsteady += 1
+                    steady[lead] = None
 
         # Saturating coefficient sets are held to the integer model only
         if exact_only:
@@ -162,7 +188,8 @@ def main():
     print(f"analysis bound {ANALYSIS_LSB} LSB: {'met' if worst_all <= ANALYSIS_LSB else 'exceeded'}")
     print(f"output latency {ticks[:, 8].min()} to {ticks[:, 8].max()} cycles after in_valid_i")
     print(f"bit-exact integer model: {mismatches} mismatching samples")
-    if mismatches:
+    print(f"restores: {restores} lead ticks, {unsteady} outputs that moved at a constant input")
+    if mismatches or unsteady:
         print("TEST FAILED")
         return 1
     if worst_all > LIMIT_LSB or worst_all > ANALYSIS_LSB:

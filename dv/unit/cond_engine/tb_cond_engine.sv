@@ -41,6 +41,7 @@ module tb_cond_engine;
     tick_t index;
     int signed sample[NumLeads];
     logic [NumLeads-1:0] saturated;
+    logic [NumLeads-1:0] restore;
     longint start_cycle;
   } pending_tick_t;
 
@@ -60,6 +61,7 @@ module tb_cond_engine;
   logic committed;
   logic in_valid;
   dec_sample_t in_sample;
+  logic [NumLeads-1:0] restore;
   logic out_valid;
   cond_sample_t out_sample;
 
@@ -82,6 +84,7 @@ module tb_cond_engine;
       .committed_o     (committed),
       .in_valid_i      (in_valid),
       .in_i            (in_sample),
+      .restore_i       (restore),
       .out_valid_o     (out_valid),
       .out_o           (out_sample)
   );
@@ -119,6 +122,8 @@ module tb_cond_engine;
 
   // Input generator state
   int signed walk[NumLeads];
+  int signed forced[NumLeads];
+  bit forcing[NumLeads];
   int step_tick;
   int step_size;
   longint next_tick_cycle;
@@ -239,9 +244,10 @@ module tb_cond_engine;
               errors++;
             end
           end
-          $fwrite(ticks_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", entry.epoch, entry.index,
-                  entry.sample[0], entry.sample[1], entry.sample[2], out_value(out_sample, 0),
-                  out_value(out_sample, 1), out_value(out_sample, 2), cycle - entry.start_cycle);
+          $fwrite(ticks_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", entry.epoch,
+                  entry.index, entry.sample[0], entry.sample[1], entry.sample[2], out_value(
+                  out_sample, 0), out_value(out_sample, 1), out_value(out_sample, 2),
+                  cycle - entry.start_cycle, entry.restore);
           ticks_checked++;
         end
         last_out = out_sample;
@@ -271,6 +277,7 @@ module tb_cond_engine;
             entry.sample[lead] = $signed(in_sample.sample[lead]);
           end
           entry.saturated   = in_sample.saturated;
+          entry.restore     = restore;
           entry.start_cycle = cycle;
           queue.push_back(entry);
         end
@@ -337,6 +344,7 @@ module tb_cond_engine;
       InputSquare: sample = ((n / 400) % 2 == 0) ? SampleMax : SampleMin;
       default: sample = 0;
     endcase
+    if (forcing[lead]) sample = forced[lead];
     if (sample > SampleMax) sample = SampleMax;
     if (sample < SampleMin) sample = SampleMin;
     return sample;
@@ -586,6 +594,74 @@ module tb_cond_engine;
     join
   endtask
 
+  // One tick with a restore mask, and a commit or a clear in its in_valid_i cycle. restore_i
+  // toggles at random between ticks, where the engine must ignore it.
+  task automatic drive_tick(logic [NumLeads-1:0] mask, bit with_commit = 1'b0,
+                            bit with_clear = 1'b0);
+    if (next_tick_cycle < cycle + 2) next_tick_cycle = cycle + 2;
+    while (cycle < next_tick_cycle) begin
+      restore = 3'($urandom_range(0, 7));
+      @(negedge clk);
+    end
+    in_valid = 1'b1;
+    restore = mask;
+    commit = with_commit;
+    clear = with_clear;
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      in_sample.sample[lead] = next_input(lead, ticks_started);
+    end
+    in_sample.saturated = 3'($urandom_range(0, 7));
+    @(negedge clk);
+    in_valid = 1'b0;
+    restore = '0;
+    commit = 1'b0;
+    clear = 1'b0;
+    next_tick_cycle += MinSpacing + ((gap_extra > 0) ? $urandom_range(0, gap_extra) : 0);
+  endtask
+
+  // Rail one lead at each sign under every setting and bypass combination, then restore it
+  task automatic test_restore();
+    input_kind = InputRandom;
+    gap_extra  = 12;
+    for (int round = 0; round < 128; round++) begin
+      int lead;
+      int signed level;
+      logic [6:0] value;
+      bit commit_in_restore;
+      lead = round % 3;
+      value = {3'(round % 8), 1'b0, 3'(round / 8 % 8)};
+      commit_in_restore = (round % 2 == 0);
+      if (round % 16 == 0) $display("restore round %0d, %0d ticks", round, ticks_started);
+
+      // Ringing from a rail at either sign
+      repeat (10) drive_tick('0);
+      forcing[lead] = 1'b1;
+      forced[lead]  = (round / 64 == 0) ? SampleMax : SampleMin;
+      repeat (40) drive_tick('0);
+      level = $signed($urandom_range(0, 6_000_000)) - 3_000_000;
+      forced[lead] = level;
+      write_select(value);
+      repeat (17) drive_tick('0);
+
+      // Restore tick, with the commit in it or in the tick after, and a second lead every fifth round
+      drive_tick(3'(1 << lead) | ((round % 5 == 0) ? 3'(1 << ((lead + 1) % 3)) : 3'b000),
+                 commit_in_restore);
+      drive_tick('0, !commit_in_restore);
+      repeat (30) drive_tick('0);
+      forcing[lead] = 1'b0;
+    end
+
+    $display("clear in the in_valid_i cycle of a restore tick");
+    forcing[0] = 1'b1;
+    forced[0] = SampleMax;
+    repeat (20) drive_tick('0);
+    forced[0] = 12345;
+    repeat (17) drive_tick('0);
+    drive_tick(3'b001, 1'b0, 1'b1);
+    repeat (30) drive_tick('0);
+    forcing[0] = 1'b0;
+  endtask
+
   task automatic test_saturation();
     gap_extra = 20;
     $display("full-scale square wave through the reset settings");
@@ -636,6 +712,9 @@ module tb_cond_engine;
     beat_shift = 4'd8;
     in_valid = 1'b0;
     in_sample = '0;
+    restore = '0;
+    forcing = '{0, 0, 0};
+    forced = '{0, 0, 0};
     next_tick_cycle = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
@@ -661,6 +740,7 @@ module tb_cond_engine;
       "reset": test_reset();
       "spacing": test_spacing();
       "saturation": test_saturation();
+      "restore": test_restore();
       default: begin
         $display("%%Error: unknown test %s", test_name);
         errors++;

@@ -12,6 +12,11 @@ LEARN_TICKS_MIN = 674
 LEARN_SETTLE_TICKS = 384
 THRESHOLD_FLOOR = 16
 JOIN_TICKS = 255
+JOIN_WAIT_TICKS = 4095
+JOIN_QUIET_SHIFT = 5
+JOIN_QUIET = 64
+QUIET_MAX = 255
+LATE_MAX = 0xFFFF
 SPAN_AFTER = 63
 RR_INITIAL = 1000
 DROP_AGE = 4096 - 1 - 128
@@ -58,15 +63,28 @@ class Detector:
         self.watermarks = []
         self.pulses = []
         self.watermark = 0
+        self.joins = []
+        self.lates = []
+        self.joined_mask = 0
+        self.late_seen = 0
         self.reset(None)
 
     def reset(self, tick):
         if tick is not None and self.watermark != 0:
             self.watermarks.append((tick, 0))
+        if tick is not None and self.joined_mask != 0:
+            self.joins.append((tick, 0))
+        if tick is not None and self.late_seen != 0:
+            self.lates.append((tick, 0))
+        self.joined_mask = 0
+        self.late_seen = 0
         self.first_tick = tick
         self.filtered = [0] * LEADS
         self.older = [0] * LEADS
         self.use_count = [0] * LEADS
+        self.quiet_count = [0] * LEADS
+        self.joined = [False] * LEADS
+        self.late_count = 0
         self.baseline = [0] * LEADS
         self.high = [0] * LEADS
         self.low = [0] * LEADS
@@ -78,6 +96,7 @@ class Detector:
         self.smooth_previous = 0
         self.smooth_older = 0
         self.blank_previous = False
+        self.timing_blank_previous = False
         self.spk = 0
         self.npk = 0
         self.eligible_start = 0
@@ -179,6 +198,15 @@ class Detector:
             self.change_count = min(self.change_count + 1, CHANGE_MAX)
         self.mains_previous = mains
 
+        # Quiet rule, with the levels and the open detection as they stand before the tick
+        quiet_span = cfg.get("join_quiet", JOIN_QUIET)
+        levels_known = quiet_span != 0 and not self.learning and self.level_threshold() != 0
+        quiet_limit = self.threshold() >> JOIN_QUIET_SHIFT
+        joined_before = list(self.joined)
+        join_allowed = (not self.open and self.smooth_previous < (self.threshold() >> 1)
+                        and not energy_blank and not timing_blank
+                        and not self.blank_previous and not self.timing_blank_previous)
+
         # Energy, timing peak signal, baselines and extremes
         track = self.learning or (not self.open and self.smooth_previous < (self.threshold() >> 1))
         settled_learning = self.learning and self.learn_count >= LEARN_SETTLE_TICKS
@@ -187,11 +215,36 @@ class Detector:
         for k in range(LEADS):
             x = samples[k]
             z = timing[k]
-            self.use_count[k] = min(self.use_count[k] + 1, JOIN_TICKS) if in_use[k] else 0
-            joined = self.use_count[k] == JOIN_TICKS
+
+            # Use count, quiet count and join, under the rule only while another lead was joined
+            rule = levels_known and any(joined_before[j] for j in range(LEADS) if j != k)
+            waiting = False
+            if not in_use[k]:
+                self.use_count[k] = 0
+                self.quiet_count[k] = 0
+                self.joined[k] = False
+            else:
+                self.use_count[k] = min(self.use_count[k] + 1, JOIN_WAIT_TICKS)
+                if self.joined[k]:
+                    self.quiet_count[k] = 0
+                else:
+                    waiting = rule
+            lowpass = self.filtered[k] + x - (self.filtered[k] >> 3)
+            slope = abs(lowpass - self.older[k]) >> 11
+            if in_use[k] and not self.joined[k]:
+                if not rule:
+                    self.quiet_count[k] = 0
+                elif not energy_blank:
+                    quiet = slope * slope <= quiet_limit
+                    self.quiet_count[k] = min(self.quiet_count[k] + 1, QUIET_MAX) if quiet else 0
+                if self.use_count[k] >= JOIN_TICKS and (
+                        not rule or (join_allowed and (
+                            self.quiet_count[k] >= quiet_span
+                            or self.use_count[k] == JOIN_WAIT_TICKS))):
+                    self.joined[k] = True
+            joined = self.joined[k]
             if joined:
-                filtered = self.filtered[k] + x - (self.filtered[k] >> 3)
-                slope = abs(filtered - self.older[k]) >> 11
+                filtered = lowpass
                 energy += slope * slope
                 deviation = z - (self.baseline[k] >> 6)
                 mode = cfg.get("polarity", 0) >> (2 * k) & 3
@@ -203,7 +256,7 @@ class Detector:
                     self.high[k] = max(self.high[k], deviation)
                     self.low[k] = max(self.low[k], -deviation)
             else:
-                filtered = x << 3
+                filtered = lowpass if waiting else x << 3
                 self.baseline[k] = z << 6
                 self.score[k] = 0
             self.older[k] = self.filtered[k]
@@ -293,6 +346,8 @@ class Detector:
                     fraction = fit_fraction([self.line.get(apex + t, 0)
                                              for t in range(-FIT_HALF, FIT_HALF + 1)])
                 report = (apex, 0, int(late), int(paced), int(settling), fraction)
+                if late:
+                    self.late_count = min(self.late_count + 1, LATE_MAX)
                 spk_next = self.spk + ((self.epk - self.spk) >> 3)
                 if not late and not paced and not settling:
                     self.rise = (apex + delay - 1, HALF_TICK + fraction)
@@ -348,7 +403,7 @@ class Detector:
             self.armed = False
             if real_time:
                 for k in range(LEADS):
-                    if self.use_count[k] == JOIN_TICKS:
+                    if self.joined[k]:
                         self.score[k] = self.score[k] - (self.score[k] >> 3) + self.high[k] - self.low[k]
             self.high = [0] * LEADS
             self.low = [0] * LEADS
@@ -361,11 +416,21 @@ class Detector:
             self.pulses.append((n, self.rise[1], n + width))
             self.rise = None
 
+        # Joined leads and late count as the output cycle of the tick shows them
+        mask = sum(1 << k for k in range(LEADS) if self.joined[k])
+        if mask != self.joined_mask:
+            self.joins.append((n, mask))
+            self.joined_mask = mask
+        if self.late_count != self.late_seen:
+            self.lates.append((n, self.late_count))
+            self.late_seen = self.late_count
+
         self.spk = spk_next & MASK38
         self.npk = npk_next & MASK38
         self.smooth_older = self.smooth_previous
         self.smooth_previous = s
         self.blank_previous = energy_blank
+        self.timing_blank_previous = timing_blank
 
 
 def read_settings(folder):
@@ -468,6 +533,12 @@ def write(model, folder):
             handle.write(f"{rise} {fall if fall is not None else -1}\n")
     with open(os.path.join(folder, "count_model.txt"), "w") as handle:
         handle.write(f"{model.search_back_count} {model.drop_count}\n")
+    with open(os.path.join(folder, "join_model.txt"), "w") as handle:
+        for tick, mask in model.joins:
+            handle.write(f"{tick} {mask}\n")
+    with open(os.path.join(folder, "late_model.txt"), "w") as handle:
+        for tick, count in model.lates:
+            handle.write(f"{tick} {count}\n")
 
 
 def compare(folder, name):
@@ -497,10 +568,12 @@ def main():
     model = run(args.folder)
     write(model, args.folder)
     print(f"qrs_model: {len(model.fiducials)} fiducials, "
-          f"{model.search_back_count} search-back, {model.drop_count} dropped")
+          f"{model.search_back_count} search-back, {model.drop_count} dropped, "
+          f"{model.late_count} late, {len(model.joins)} joined changes")
     if not args.check:
         return 0
-    errors = sum(compare(args.folder, name) for name in ("fid", "wm", "rsync", "count"))
+    errors = sum(compare(args.folder, name)
+                 for name in ("fid", "wm", "rsync", "count", "join", "late"))
     print("qrs_model: RTL matches the model" if errors == 0 else
           f"qrs_model: {errors} differences from the model")
     return 1 if errors else 0

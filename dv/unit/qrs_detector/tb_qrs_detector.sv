@@ -57,6 +57,7 @@ module tb_qrs_detector;
   logic [11:0] refractory;
   logic [11:0] pause;
   logic [11:0] learn_ticks;
+  logic [7:0] join_quiet;
   logic fiducial_valid;
   fiducial_t fiducial;
   tick_t watermark;
@@ -64,6 +65,8 @@ module tb_qrs_detector;
   logic [15:0] search_back_count;
   logic [15:0] drop_count;
   logic drop;
+  logic [NumLeads-1:0] joined;
+  logic [15:0] late_count;
 
   rbl_qrs_detector u_dut (
       .clk_i                   (clk),
@@ -84,13 +87,16 @@ module tb_qrs_detector;
       .refractory_i            (refractory),
       .pause_i                 (pause),
       .learn_ticks_i           (learn_ticks),
+      .join_quiet_i            (join_quiet),
       .fiducial_valid_o        (fiducial_valid),
       .fiducial_o              (fiducial),
       .watermark_o             (watermark),
       .rsync_o                 (rsync),
       .search_back_count_o     (search_back_count),
       .search_back_drop_count_o(drop_count),
-      .search_back_drop_o      (drop)
+      .search_back_drop_o      (drop),
+      .joined_o                (joined),
+      .late_count_o            (late_count)
   );
 
   initial clk = 1'b0;
@@ -108,6 +114,10 @@ module tb_qrs_detector;
   fiducial_entry_t fiducials[$];
   longint watermark_label[$];
   longint watermark_value[$];
+  longint join_label[$];
+  int join_value[$];
+  longint late_label[$];
+  int late_value[$];
   longint rise_cycle[$];
   longint fall_cycle[$];
   longint strobe_cycle[longint];
@@ -122,6 +132,8 @@ module tb_qrs_detector;
   bit running;
   bit rsync_seen;
   tick_t watermark_seen;
+  logic [NumLeads-1:0] joined_seen;
+  logic [15:0] late_seen;
 
   string outdir;
   string spec;
@@ -138,6 +150,12 @@ module tb_qrs_detector;
   int pause_after_change;
   int enable_after;
   int learn_setting;
+  int join_quiet_setting;
+  int join_quiet_after;
+  string join_spans;
+  bit join_after_decision;
+  bit join_not_blanked;
+  bit no_late;
   longint learn_write_tick[$];
   int learn_write_value[$];
   longint expect_learn_ends[$];
@@ -248,7 +266,7 @@ module tb_qrs_detector;
     longint fields[9];
     longint window[5];
 
-    command = $sformatf("python3 scripts/make_ecg.py %s --out %s", spec, outdir);
+    command = $sformatf("python3 dv/unit/qrs_detector/make_record.py '%s' --out %s", spec, outdir);
     $display("tb: %s", command);
     status = $system(command);
     if (status != 0) begin
@@ -330,6 +348,8 @@ module tb_qrs_detector;
     $fdisplay(handle, "pause_after %0d", pause_after_change);
     $fdisplay(handle, "enable_after %0d", enable_after);
     $fdisplay(handle, "learn %0d", learn_setting);
+    $fdisplay(handle, "join_quiet %0d", join_quiet_setting);
+    $fdisplay(handle, "join_quiet_after %0d", join_quiet_after);
     foreach (learn_write_tick[i]) begin
       $fdisplay(handle, "learn_write %0d %0d", learn_write_tick[i], learn_write_value[i]);
     end
@@ -384,6 +404,42 @@ module tb_qrs_detector;
       end
       watermark_value.push_back(longint'(watermark));
       watermark_seen = watermark;
+    end
+  end
+
+  // Label an output change with its tick, or with the clear that caused it
+  task automatic change_label(string what, output longint label);
+    if (clear_cycle >= 0 && cycle_now() >= clear_cycle && cycle_now() <= clear_cycle + 3) begin
+      label = clear_at;
+      return;
+    end
+    if (cycle_now() != last_strobe + OutputLatency) begin
+      fail($sformatf(
+           "%s change %0d cycles after the strobe of tick %0d", what, cycle_now() - last_strobe, last_label
+           ));
+    end
+    label = last_label;
+  endtask
+
+  always @(joined) begin
+    @(negedge clk);
+    if (running && joined != joined_seen) begin
+      longint label;
+      change_label("joined_o", label);
+      join_label.push_back(label);
+      join_value.push_back(int'(joined));
+      joined_seen = joined;
+    end
+  end
+
+  always @(late_count) begin
+    @(negedge clk);
+    if (running && late_count != late_seen) begin
+      longint label;
+      change_label("late_count_o", label);
+      late_label.push_back(label);
+      late_value.push_back(int'(late_count));
+      late_seen = late_count;
     end
   end
 
@@ -489,6 +545,7 @@ module tb_qrs_detector;
       usable = NumLeads'(stim_usable[position]);
       if (change_at >= 0 && index >= change_at) begin
         lead_enable = NumLeads'(enable_after);
+        join_quiet = 8'(join_quiet_after);
         rsync_delay = 6'(delay_after);
         rsync_width = 8'(width_after);
         refractory = 12'(refractory_after);
@@ -541,6 +598,16 @@ module tb_qrs_detector;
     $fclose(handle);
     handle = $fopen({outdir, "/count_rtl.txt"}, "w");
     $fdisplay(handle, "%0d %0d", search_back_count, drop_count);
+    $fclose(handle);
+    handle = $fopen({outdir, "/join_rtl.txt"}, "w");
+    foreach (join_label[i]) begin
+      $fdisplay(handle, "%0d %0d", join_label[i], join_value[i]);
+    end
+    $fclose(handle);
+    handle = $fopen({outdir, "/late_rtl.txt"}, "w");
+    foreach (late_label[i]) begin
+      $fdisplay(handle, "%0d %0d", late_label[i], late_value[i]);
+    end
     $fclose(handle);
     handle = $fopen({outdir, "/cycles.txt"}, "w");
     foreach (strobe_cycle[index]) begin
@@ -647,6 +714,95 @@ module tb_qrs_detector;
     end
     if (drop_count != 0 || drop_pulses != 0) begin
       fail($sformatf("%0d search-back candidates dropped", drop_count));
+    end
+  endtask
+
+  // Window in force for a tick: the latest one that arrived before its strobe
+  function automatic bit tick_blanked(longint index);
+    int chosen;
+    chosen = -1;
+    foreach (windows[w]) begin
+      if (windows[w].arrival <= index) chosen = w;
+    end
+    if (chosen < 0) return 1'b0;
+    return (index >= windows[chosen].energy_first && index <= windows[chosen].energy_last)
+        || (index >= windows[chosen].timing_first && index <= windows[chosen].timing_last);
+  endfunction
+
+  // Late count against the fiducial stream, and where each returning lead joined
+  task automatic check_joins();
+    int late_expected;
+    int late_total;
+    string items[$];
+
+    late_expected = 0;
+    late_total = 0;
+    foreach (fiducials[i]) begin
+      if (fiducials[i].late && !fiducials[i].search_back) begin
+        late_total++;
+        if (!(clear_at >= 0 && fiducials[i].label < clear_at)) late_expected++;
+      end
+    end
+    $display("tb: %0d late real-time fiducials (target 0), late_count_o %0d", late_total, late_count);
+    if (late_count != 16'(late_expected)) begin
+      fail($sformatf("late_count_o %0d, %0d late real-time fiducials since the last clear",
+                     late_count, late_expected));
+    end
+    if (late_total != 0 && no_late) begin
+      fail($sformatf("%0d late real-time fiducials, the target is none", late_total));
+    end
+
+    // Every return of a lead and the join after it
+    split_list(join_spans, items);
+    for (int lead = 0; lead < NumLeads; lead++) begin
+      int span_min;
+      int span_max;
+      span_min = -1;
+      span_max = -1;
+      foreach (items[i]) begin
+        int which;
+        int low;
+        int high;
+        if ($sscanf(items[i], "%d:%d:%d", which, low, high) == 3 && which == lead) begin
+          span_min = low;
+          span_max = high;
+        end
+      end
+      for (int position = 1; position < stim_index.size(); position++) begin
+        longint back;
+        longint join_tick;
+        int value;
+        if (!stim_usable[position][lead] || stim_usable[position-1][lead] || !enable_setting[lead]) begin
+          continue;
+        end
+        back = stim_index[position];
+        join_tick = -1;
+        value = 0;
+        foreach (join_label[i]) begin
+          if (join_label[i] >= back && join_value[i][lead] && !value[lead]) begin
+            join_tick = join_label[i];
+            break;
+          end
+          value = join_value[i];
+        end
+        $display("tb: lead %0d back at tick %0d, joined at %0d", lead, back, join_tick);
+        if (span_min >= 0 && (join_tick < back + span_min || join_tick > back + span_max)) begin
+          fail($sformatf("lead %0d back at %0d joined at %0d, expected %0d to %0d ticks later", lead,
+                         back, join_tick, span_min, span_max));
+        end
+        if (join_tick >= 0 && join_after_decision) begin
+          bit found;
+          found = 1'b0;
+          foreach (fiducials[f]) begin
+            if (fiducials[f].label >= back + 254 && fiducials[f].label < join_tick) found = 1'b1;
+          end
+          if (!found) fail($sformatf("lead %0d joined at %0d with no decision since its join fell due",
+                                     lead, join_tick));
+        end
+        if (join_tick >= 0 && join_not_blanked && (tick_blanked(join_tick) || tick_blanked(join_tick - 1))) begin
+          fail($sformatf("lead %0d joined at %0d on or after a blanked tick", lead, join_tick));
+        end
+      end
     end
   endtask
 
@@ -993,6 +1149,8 @@ module tb_qrs_detector;
     running = 1'b0;
     rsync_seen = 1'b0;
     watermark_seen = '0;
+    joined_seen = '0;
+    late_seen = '0;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/out/manual";
     if (!$value$plusargs("gen=%s", spec)) spec = "seconds:30,seed:1";
     if (!$value$plusargs("delay=%d", delay_setting)) delay_setting = 25;
@@ -1019,6 +1177,12 @@ module tb_qrs_detector;
     if (!$value$plusargs("expect_settling=%d", expect_settling)) expect_settling = -1;
     if (!$value$plusargs("score_from=%d", score_from)) score_from = 0;
     read_learn_options();
+    if (!$value$plusargs("join_quiet=%d", join_quiet_setting)) join_quiet_setting = 64;
+    if (!$value$plusargs("join_quiet_after=%d", join_quiet_after)) join_quiet_after = join_quiet_setting;
+    if (!$value$plusargs("join_span=%s", join_spans)) join_spans = "";
+    join_after_decision = $test$plusargs("join_after_decision");
+    join_not_blanked = $test$plusargs("join_not_blanked");
+    no_late = $test$plusargs("no_late");
     check_apex = $test$plusargs("check_apex");
     check_kind = $test$plusargs("check_kind");
     use_reset = $test$plusargs("use_reset");
@@ -1045,6 +1209,7 @@ module tb_qrs_detector;
     refractory = 12'(refractory_setting);
     pause = 12'(pause_setting);
     learn_ticks = 12'(learn_setting);
+    join_quiet = 8'(join_quiet_setting);
 
     load_record();
     write_settings(1'b0);
@@ -1069,6 +1234,7 @@ module tb_qrs_detector;
     write_results();
     write_settings(1'b1);
     check_rules();
+    check_joins();
     score();
 
     if (errors == 0) begin

@@ -104,6 +104,7 @@ module tb_regs;
     add("FLAT_THRESHOLD", 12'h068, AccessRw, 32'h00_2000, 32'hFF_FFFF);
     add("NOISE_THRESHOLD", 12'h06C, AccessRw, 32'h0006_0000, 32'hFFFF_FFFF);
     add("QUALITY", 12'h070, AccessRo, 0, 32'h0);
+    add("LEAD_RESTORES", 12'h074, AccessRo, 0, 32'h0);
     add("RSYNC_DELAY", 12'h080, AccessRw, 25, 32'h3F, 25, 29);
     add("RSYNC_WIDTH", 12'h084, AccessRw, 10, 32'hFF, 1, 191);
     add("REFRACTORY", 12'h088, AccessRw, 200, 32'hFFF, 198, 4095);
@@ -111,7 +112,10 @@ module tb_regs;
     add("LEAD_ENABLE", 12'h090, AccessRw, 7, 32'h7);
     add("RSYNC_POLARITY", 12'h094, AccessRw, 0, 32'h3F);
     add("LEARN_TICKS", 12'h098, AccessRw, 2560, 32'hFFF, 674);
+    add("RSYNC_LATE", 12'h09C, AccessRo, 0, 32'h0);
     add("PRE_FIDUCIAL", 12'h0A0, AccessRw, 96, 32'hFF, 96, 128);
+    add("JOIN_QUIET", 12'h0A4, AccessRw, 64, 32'hFF);
+    add("LEAD_JOINED", 12'h0A8, AccessRo, 0, 32'h0);
     add("MODEL_ADDR", 12'h0C0, AccessRw, 0, 32'hFFFF_FFFC);
     add("MODEL_LOAD", 12'h0C4, AccessWo, 0, 32'h0);
     add("MODEL_STATUS", 12'h0C8, AccessRo, 0, 32'h0);
@@ -291,6 +295,7 @@ module tb_regs;
     check("reg2hw.rsync_delay", reg2hw.rsync_delay, RsyncDelayMin);
     check("reg2hw.pause", reg2hw.pause, 2000);
     check("reg2hw.learn_ticks", reg2hw.learn_ticks, 2560);
+    check("reg2hw.join_quiet", reg2hw.join_quiet, 64);
     check("reg2hw.write_bursts", reg2hw.write_bursts, DefaultCfg.WriteBursts);
     check("reg2hw.lead_enable", reg2hw.lead_enable, 3'h7);
     check("reg2hw.cond_select", reg2hw.cond_select, 7'h01);
@@ -338,6 +343,7 @@ module tb_regs;
     check("reg2hw.pause", reg2hw.pause, expected[find(12'h08C)]);
     check("reg2hw.pre_fiducial", reg2hw.pre_fiducial, expected[find(12'h0A0)]);
     check("reg2hw.learn_ticks", reg2hw.learn_ticks, expected[find(12'h098)]);
+    check("reg2hw.join_quiet", reg2hw.join_quiet, expected[find(12'h0A4)]);
     check("reg2hw.model_address", reg2hw.model_address, expected[find(12'h0C0)]);
     check("reg2hw.write_bursts", reg2hw.write_bursts, expected[find(12'h160)]);
     check("reg2hw.flat_threshold", reg2hw.flat_threshold, expected[find(12'h068)]);
@@ -384,6 +390,9 @@ module tb_regs;
       expect_read("SEARCH_BACK_DROP", {16'h0, status.search_back_drop_count});
       expect_read("COND_COEF_DATA", status.cond_coef_data);
       expect_read("QUALITY", {20'h0, status.quality});
+      expect_read("LEAD_RESTORES", {8'h0, status.lead_restore_count});
+      expect_read("RSYNC_LATE", {16'h0, status.rsync_late_count});
+      expect_read("LEAD_JOINED", {29'h0, status.lead_joined});
       expect_read("MODEL_STATUS", {
                   status.model_version,
                   4'h0,
@@ -566,6 +575,116 @@ module tb_regs;
     reset_dut();
     expect_read("LEARN_TICKS", 32'd2560);
     check("reg2hw.learn_ticks after a second reset", reg2hw.learn_ticks, 2560);
+  endtask
+
+  // Lead return registers: resets, refused writes, read-back, a read as the value changes and
+  // the soft reset
+  task automatic test_lead_return();
+    logic [31:0] data;
+    logic [31:0] cases[$];
+    $display("lead return registers after reset");
+    expect_read("JOIN_QUIET", 32'd64);
+    expect_read("RSYNC_LATE", 32'd0);
+    expect_read("LEAD_RESTORES", 32'd0);
+    expect_read("LEAD_JOINED", 32'd0);
+    check("reg2hw.join_quiet after reset", reg2hw.join_quiet, 64);
+
+    $display("write the read-only ones");
+    hw2reg.rsync_late_count = 16'hBEEF;
+    hw2reg.lead_restore_count = {8'h03, 8'h80, 8'hFF};
+    hw2reg.lead_joined = 3'b101;
+    apb_write(offset_of("RSYNC_LATE"), 32'h0, 1'b1);
+    apb_write(offset_of("LEAD_RESTORES"), 32'hFFFF_FFFF, 1'b1);
+    apb_write(offset_of("LEAD_JOINED"), 32'h0, 1'b1);
+    expect_read("RSYNC_LATE", 32'h0000_BEEF);
+    expect_read("LEAD_RESTORES", 32'h0003_80FF);
+    expect_read("LEAD_JOINED", 32'h5);
+    expect_read("JOIN_QUIET", 32'd64);
+
+    $display("write JOIN_QUIET and read it back");
+    cases = '{32'd0, 32'd1, 32'd63, 32'd255, 32'h0000_01C0, 32'hFFFF_FF00, 32'hFFFF_FFFF, 32'd64};
+    foreach (cases[index]) begin
+      apb_write(offset_of("JOIN_QUIET"), cases[index]);
+      expect_read("JOIN_QUIET", cases[index] & 32'hFF);
+      check($sformatf("reg2hw.join_quiet after a write of 0x%08h", cases[index]), reg2hw.join_quiet,
+            cases[index] & 32'hFF);
+    end
+    apb_write(offset_of("JOIN_QUIET"), 32'd10);
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      apb_write(offset_of("JOIN_QUIET"), 32'd200, 1'b1, 4'(strobe));
+    end
+    expect_read("JOIN_QUIET", 32'd10);
+
+    // A change at the edge that ends the access phase is seen by the next read only
+    $display("read RSYNC_LATE as its value changes");
+    hw2reg.rsync_late_count = 16'd7;
+    @(negedge clk);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr = offset_of("RSYNC_LATE");
+    apb_req.pwrite = 1'b0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #1;
+    data = apb_rsp.prdata;
+    check("pslverr of RSYNC_LATE", apb_rsp.pslverr, 0);
+    @(posedge clk);
+    hw2reg.rsync_late_count = 16'd8;
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    check("RSYNC_LATE read as it changes", data, 7);
+    expect_read("RSYNC_LATE", 32'd8);
+
+    // The units zero their counts in the cycle after the clear, JOIN_QUIET keeps its value
+    $display("soft reset with the lead return registers set");
+    hw2reg.lead_joined = 3'b111;
+    apb_write(offset_of("CTRL"), 32'h2);
+    @(negedge clk);
+    hw2reg.drained = 1'b1;
+    while (!reg2hw.clear) @(negedge clk);
+    hw2reg.drained = 1'b0;
+    @(posedge clk);
+    #1;
+    hw2reg.rsync_late_count = '0;
+    hw2reg.lead_restore_count = '0;
+    hw2reg.lead_joined = '0;
+    @(negedge clk);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr = offset_of("JOIN_QUIET");
+    apb_req.pwrite = 1'b0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #1;
+    check("pready of the first access after the clear", apb_rsp.pready, 1);
+    check("JOIN_QUIET in the first access after the clear", apb_rsp.prdata, 10);
+    @(negedge clk);
+    apb_req = '0;
+    expect_read("RSYNC_LATE", 32'd0);
+    expect_read("LEAD_RESTORES", 32'd0);
+    expect_read("LEAD_JOINED", 32'd0);
+    expect_read("JOIN_QUIET", 32'd10);
+
+    $display("hard reset, then JOIN_QUIET in the first cycle after it");
+    rst_n = 1'b0;
+    apb_req = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr = offset_of("JOIN_QUIET");
+    apb_req.pwrite = 1'b0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #1;
+    check("pready of the first access after reset", apb_rsp.pready, 1);
+    check("JOIN_QUIET in the first access after reset", apb_rsp.prdata, 64);
+    @(negedge clk);
+    apb_req = '0;
+    check("reg2hw.join_quiet after reset", reg2hw.join_quiet, 64);
+    clear_pulses();
   endtask
 
   // Let registered pulses reach the counters
@@ -951,6 +1070,7 @@ module tb_regs;
       "reset_mid_access": test_reset_mid_access();
       "soft_reset": test_soft_reset();
       "learn_ticks": test_learn_ticks();
+      "lead_return": test_lead_return();
       "header": write_header_check();
       "all": begin
         test_reset_values();
@@ -963,6 +1083,7 @@ module tb_regs;
         test_reset_mid_access();
         test_soft_reset();
         test_learn_ticks();
+        test_lead_return();
       end
       default: begin
         errors++;

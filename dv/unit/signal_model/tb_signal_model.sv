@@ -382,7 +382,16 @@ module tb_signal_model;
           "run of 65 sets saturation");
     quality.push_bit(3'b000);
     out = quality.process(in, '0, usable);
-    check(!out.quality[0].saturation, "run break clears saturation");
+    check(usable[0] && out.quality[0].saturation, "run break clears the run flag, the restore mark stays");
+
+    $display("quality: restore request 18 ticks after the return, mark through the restore tick");
+    for (int tick = 2; tick <= 19; tick++) begin
+      out = quality.process(in, '0, usable);
+      check(quality.restore[0] == (tick == 18), $sformatf("restore request at usable tick %0d", tick));
+      check(out.quality[0].saturation, $sformatf("restore mark at usable tick %0d", tick));
+    end
+    out = quality.process(in, '0, usable);
+    check(!out.quality[0].saturation && quality.restore_count[0] == 1, "mark gone after the restore tick");
 
     $display("quality: flat line over 2048 ticks and noise over 256 ticks");
     quality.reset();

@@ -44,6 +44,7 @@ module tb_signal_path;
   logic [11:0] refractory = 12'd200;
   logic [11:0] pause = 12'd2000;
   logic [11:0] learn_ticks = 12'd2560;
+  logic [7:0] join_quiet = 8'd64;
   logic pacer_enable = PacerEnableDefault;
   logic [15:0] pacer_slope = PacerSlopeDefault;
   logic [7:0] pacer_width_min = PacerWidthMinDefault;
@@ -77,6 +78,10 @@ module tb_signal_path;
   logic tick_valid;
   tick_bus_t tick;
   logic [NumLeads-1:0] usable;
+  logic [NumLeads-1:0] restore;
+  logic [NumLeads-1:0][7:0] restore_count;
+  logic [NumLeads-1:0] joined;
+  logic [15:0] late_count;
   logic fiducial_valid;
   fiducial_t fiducial;
   tick_t watermark;
@@ -122,6 +127,7 @@ module tb_signal_path;
     .mains_60_o      (mains_60),
     .in_valid_i      (dec_valid),
     .in_i            (dec_sample),
+    .restore_i       (restore),
     .out_valid_o     (cond_valid),
     .out_o           (cond_sample)
   );
@@ -141,7 +147,9 @@ module tb_signal_path;
     .in_i             (cond_sample),
     .tick_valid_o     (tick_valid),
     .tick_o           (tick),
-    .usable_o         (usable)
+    .usable_o         (usable),
+    .restore_o        (restore),
+    .restore_count_o  (restore_count)
   );
 
   rbl_pacer_detector u_pacer_detector (
@@ -185,13 +193,16 @@ module tb_signal_path;
     .refractory_i            (refractory),
     .pause_i                 (pause),
     .learn_ticks_i           (learn_ticks),
+    .join_quiet_i            (join_quiet),
     .fiducial_valid_o        (fiducial_valid),
     .fiducial_o              (fiducial),
     .watermark_o             (watermark),
     .rsync_o                 (rsync),
     .search_back_count_o     (search_back_count),
     .search_back_drop_count_o(search_back_drop_count),
-    .search_back_drop_o      (search_back_drop)
+    .search_back_drop_o      (search_back_drop),
+    .joined_o                (joined),
+    .late_count_o            (late_count)
   );
 
   // Timebase holds the new tick's index in the strobe cycle
@@ -256,6 +267,10 @@ module tb_signal_path;
   longint rise_cycles[$];
   int unsigned marks_seen = 0;
   int unsigned count_expected = 0;
+  longint status_due[$];
+  logic [NumLeads-1:0] joined_previous = '0;
+  logic [15:0] late_previous = '0;
+  longint clear_seen = -10;
 
   always @(negedge clk) if (rst_n && model != null) begin
     logic [NumLeads-1:0] sampled_lead_off;
@@ -271,6 +286,9 @@ module tb_signal_path;
       strobe_cycles.delete();
       timing_cycles.delete();
       count_expected = 0;
+      status_due.delete();
+      model.status_queue.delete();
+      clear_seen = cycle;
     end
 
     // Captured bits
@@ -361,7 +379,37 @@ module tb_signal_path;
         if (usable !== expected_usable)
           fail("usable", $sformatf("tick %0d: expected usable %b, got %b", expected.index, expected_usable, usable));
       end
+
+      // Restore requests and counts of the same tick, and the detector outputs 28 cycles on
+      count("restore");
+      if (model.quality.restore != 0) count("restore request");
+      if (restore !== model.quality.restore)
+        fail("restore", $sformatf("tick %0d: expected restore_o %b, got %b", tick.index, model.quality.restore, restore));
+      foreach (restore_count[lead])
+        if (restore_count[lead] !== model.quality.restore_count[lead])
+          fail("restore count", $sformatf("tick %0d lead %0d: expected %0d, got %0d", tick.index, lead,
+               model.quality.restore_count[lead], restore_count[lead]));
+      status_due.push_back(cycle + 28);
     end
+
+    // Joined leads and the late count change only in a tick's output cycle or after a clear
+    if (status_due.size() != 0 && cycle == status_due[0]) begin
+      void'(status_due.pop_front());
+      count("joined");
+      if (model.status_queue.size() == 0) begin
+        fail("joined", "no model status for a tick");
+      end else begin
+        rbl_qrs_model::status_t expected;
+        expected = model.status_queue.pop_front();
+        if (joined !== expected.joined || late_count !== expected.late_count)
+          fail("joined", $sformatf("tick %0d: expected joined %b late %0d, got joined %b late %0d", expected.tick,
+               expected.joined, expected.late_count, joined, late_count));
+      end
+    end else if ((joined !== joined_previous || late_count !== late_previous) && cycle > clear_seen + 2) begin
+      fail("joined", $sformatf("joined_o %b or late_count_o %0d changed outside an output cycle", joined, late_count));
+    end
+    joined_previous = joined;
+    late_previous = late_count;
 
     // Pacer marks, windows and count
     if (mark_valid) begin

@@ -7,6 +7,7 @@ module tb_signal_quality;
 
   localparam int FlatBlock = 2048;
   localparam int NoiseBlock = 256;
+  localparam int RestoreTicks = 18;
 
   logic clk;
   logic rst_n;
@@ -23,6 +24,8 @@ module tb_signal_quality;
   logic tick_valid;
   tick_bus_t tick;
   logic [NumLeads-1:0] usable;
+  logic [NumLeads-1:0] restore;
+  logic [NumLeads-1:0][7:0] restore_count;
 
   rbl_signal_quality #(
       .Cfg(DefaultCfg)
@@ -41,7 +44,9 @@ module tb_signal_quality;
       .in_i             (in_sample),
       .tick_valid_o     (tick_valid),
       .tick_o           (tick),
-      .usable_o         (usable)
+      .usable_o         (usable),
+      .restore_o        (restore),
+      .restore_count_o  (restore_count)
   );
 
   initial clk = 1'b0;
@@ -64,6 +69,11 @@ module tb_signal_quality;
     longint older[NumLeads];
     longint noise_sum[NumLeads];
     bit noise[NumLeads];
+    bit returning[NumLeads];
+    int return_count[NumLeads];
+    bit mark[NumLeads];
+    logic [NumLeads-1:0] restore;
+    logic [NumLeads-1:0][7:0] restore_count;
 
     function new();
       reset();
@@ -85,7 +95,12 @@ module tb_signal_quality;
         older[lead] = 0;
         noise_sum[lead] = 0;
         noise[lead] = 0;
+        returning[lead] = 0;
+        return_count[lead] = 0;
+        mark[lead] = 0;
       end
+      restore = '0;
+      restore_count = '0;
     endfunction
 
     // One modulator bit of every lead
@@ -159,6 +174,25 @@ module tb_signal_quality;
         flags[lead].flat = flat[lead];
         flags[lead].noise = noise[lead];
         use_mask[lead] = !lead_off_flag[lead] && !saturation;
+
+        // Restore mark from the return through the restore tick
+        if (use_mask[lead] && mark[lead]) flags[lead].saturation = 1;
+        if (!use_mask[lead]) mark[lead] = 1;
+        else if (restore[lead]) mark[lead] = 0;
+
+        // Return count and restore request
+        restore[lead] = 0;
+        if (!use_mask[lead]) begin
+          returning[lead] = 1;
+          return_count[lead] = 0;
+        end else if (returning[lead] && return_count[lead] + 1 == RestoreTicks) begin
+          restore[lead] = 1;
+          restore_count[lead] = restore_count[lead] + 8'd1;
+          returning[lead] = 0;
+          return_count[lead] = 0;
+        end else if (returning[lead]) begin
+          return_count[lead]++;
+        end
       end
       if (history < 2) history++;
       tick_count++;
@@ -176,6 +210,9 @@ module tb_signal_quality;
   logic expect_valid;
   tick_bus_t expect_tick;
   logic [NumLeads-1:0] expect_usable;
+  logic [NumLeads-1:0] expect_restore;
+  logic [NumLeads-1:0][7:0] expect_restore_count;
+  int restore_rises[NumLeads];
   int flag_rises[NumLeads][4];
   int flag_falls[NumLeads][4];
   quality_t [NumLeads-1:0] last_flags;
@@ -187,10 +224,21 @@ module tb_signal_quality;
       sync_first   <= '0;
       sync_second  <= '0;
       expect_valid <= 1'b0;
+      expect_restore <= '0;
+      expect_restore_count <= '0;
     end else begin
       sync_first <= lead_off;
       sync_second <= sync_first;
       cycle <= cycle + 1;
+
+      // Restore requests and counts hold from one tick_valid_o to the next
+      if (restore !== expect_restore || restore_count !== expect_restore_count) begin
+        errors++;
+        if (errors < 20) begin
+          $display("%0d: restore %b counts %h, expected %b counts %h", cycle, restore, restore_count,
+                   expect_restore, expect_restore_count);
+        end
+      end
 
       // Compare the tick bus one cycle after each input
       if (tick_valid !== expect_valid) begin
@@ -203,6 +251,8 @@ module tb_signal_quality;
       expect_valid <= 1'b0;
       if (clear) begin
         model.reset();
+        expect_restore <= '0;
+        expect_restore_count <= '0;
       end else begin
         if (mod_bit_valid) begin
           model.modulator_bit(mod_bit, int'(run_limit));
@@ -218,6 +268,9 @@ module tb_signal_quality;
           expect_tick.beat_sample <= in_sample.beat_sample;
           expect_tick.quality <= flags;
           expect_usable <= use_mask;
+          expect_restore <= model.restore;
+          expect_restore_count <= model.restore_count;
+          for (int lead = 0; lead < NumLeads; lead++) restore_rises[lead] += int'(model.restore[lead]);
         end
       end
     end
@@ -302,6 +355,13 @@ module tb_signal_quality;
       errors++;
     end else begin
       $display("%0d: %s: lead %0d flag %0d is %b as expected", cycle, what, lead, flag, value);
+    end
+  endtask
+
+  task automatic check_usable(string what, int lead, logic value);
+    if (usable[lead] !== value) begin
+      $display("%0d: %s: lead %0d usable %b, expected %b", cycle, what, lead, usable[lead], value);
+      errors++;
     end
   endtask
 
@@ -395,7 +455,8 @@ module tb_signal_quality;
     send_tick(value, 3'b010);
     expect_flag("decimator flag", 1, FlagSaturation, 1'b1);
     send_tick(value);
-    expect_flag("decimator flag gone", 1, FlagSaturation, 1'b0);
+    check_usable("decimator flag gone", 1, 1'b1);
+    expect_flag("restore mark after the decimator flag", 1, FlagSaturation, 1'b1);
 
     // A run of exactly the limit is fine, one more bit sets the flag
     send_bits(3'b000);
@@ -412,13 +473,15 @@ module tb_signal_quality;
     send_tick(value);
     repeat (4) send_bits(3'b001);
     send_tick(value);
-    expect_flag("5 bits of a split run", 2, FlagSaturation, 1'b0);
+    check_usable("5 bits of a split run", 2, 1'b1);
     repeat (4) send_bits(3'b001);
     send_tick(value);
     expect_flag("split run of 9 counted across the tick", 2, FlagSaturation, 1'b1);
+    check_usable("split run of 9 counted across the tick", 2, 1'b0);
     send_bits(3'b110);
     send_tick(value);
-    expect_flag("run ended", 2, FlagSaturation, 1'b0);
+    check_usable("run ended", 2, 1'b1);
+    expect_flag("restore mark after the run", 2, FlagSaturation, 1'b1);
 
     // A hit in the same cycle as the tick counts for that tick
     send_bits(3'b000);
@@ -428,16 +491,149 @@ module tb_signal_quality;
     send_tick(value, '0, 1);
     mod_bit_valid = 1'b0;
     expect_flag("hit with the tick", 1, FlagSaturation, 1'b1);
+    check_usable("hit with the tick", 1, 1'b0);
     send_bits(3'b101);
     send_tick(value);
-    expect_flag("after the hit", 1, FlagSaturation, 1'b0);
+    check_usable("after the hit", 1, 1'b1);
 
     // A limit of 65535 never fires
     run_limit = 16'hFFFF;
     send_bits(3'b000);
     repeat (300) send_bits(3'b111);
     send_tick(value);
-    expect_flag("limit 65535", 0, FlagSaturation, 1'b0);
+    check_usable("limit 65535", 0, 1'b1);
+  endtask
+
+  task automatic expect_count(string what, int lead, int value);
+    @(negedge clk);
+    if (restore_count[lead] !== 8'(value) || restore_rises[lead] != value) begin
+      $display("%0d: %s: lead %0d restore count %0d with %0d requests, expected %0d", cycle, what,
+               lead, restore_count[lead], restore_rises[lead], value);
+      errors++;
+    end else begin
+      $display("%0d: %s: lead %0d restore count %0d as expected", cycle, what, lead, value);
+    end
+  endtask
+
+  // Ticks with modulator bits that change every bit, so no run builds up
+  task automatic send_clean(int count, logic [NumLeads-1:0] saturated = '0);
+    longint value[NumLeads];
+    for (int lead = 0; lead < NumLeads; lead++) value[lead] = 3000;
+    repeat (count) begin
+      send_bits(3'b101);
+      send_bits(3'b010);
+      send_tick(value, saturated);
+    end
+  endtask
+
+  // Return from each cause, flagged ticks late in the wait, two leads at once and a clear
+  task automatic test_restore();
+    debounce  = 8'd2;
+    run_limit = 16'd8;
+    send_clean(30);
+    for (int lead = 0; lead < NumLeads; lead++) expect_count("clean start", lead, 0);
+
+    $display("lead 0 back from lead-off alone");
+    lead_off[0] = 1'b1;
+    repeat (3) @(negedge clk);
+    send_clean(5);
+    lead_off[0] = 1'b0;
+    repeat (3) @(negedge clk);
+    send_clean(2);
+    check_usable("lead-off debounced away", 0, 1'b1);
+    send_clean(RestoreTicks - 2);
+    expect_count("17 usable ticks", 0, 0);
+    expect_flag("mark before the request", 0, FlagSaturation, 1'b1);
+    send_clean(1);
+    expect_count("18th usable tick", 0, 1);
+    if (restore[0] !== 1'b1) begin
+      $display("%0d: restore_o[0] low after the request tick", cycle);
+      errors++;
+    end
+    send_clean(1);
+    expect_flag("restore tick keeps the mark", 0, FlagSaturation, 1'b1);
+    send_clean(1);
+    expect_flag("mark gone after the restore tick", 0, FlagSaturation, 1'b0);
+
+    $display("lead 1 back from the decimator flag alone");
+    send_clean(3, 3'b010);
+    send_clean(RestoreTicks + 2);
+    expect_count("decimator flag", 1, 1);
+
+    $display("lead 2 back from a modulator run alone");
+    for (int count = 0; count < 10; count++) send_bits({1'b1, 2'(count % 2 * 3)});
+    send_bits(3'b010);
+    send_clean(RestoreTicks + 2);
+    expect_count("modulator run", 2, 1);
+
+    $display("lead 0 back from overlapping causes");
+    lead_off[0] = 1'b1;
+    repeat (3) @(negedge clk);
+    send_clean(2, 3'b001);
+    send_clean(2);
+    lead_off[0] = 1'b0;
+    repeat (3) @(negedge clk);
+    for (int count = 0; count < 10; count++) send_bits({2'(count % 2 * 3), 1'b1});
+    send_clean(RestoreTicks + 4);
+    expect_count("overlapping causes", 0, 2);
+
+    // A flagged tick when N is 16 and when it is 17 starts the wait again
+    for (int count = RestoreTicks - 2; count < RestoreTicks; count++) begin
+      $display("lead 1 flagged again with N at %0d", count);
+      send_clean(1, 3'b010);
+      send_clean(count);
+      send_clean(1, 3'b010);
+      send_clean(RestoreTicks - 1);
+      expect_count("wait started again", 1, count - RestoreTicks + 3);
+      send_clean(3);
+    end
+    expect_count("two restarted waits", 1, 3);
+
+    $display("lead 2 flagged in its restore tick");
+    send_clean(1, 3'b100);
+    send_clean(RestoreTicks);
+    expect_count("request before the restore tick", 2, 2);
+    send_clean(1, 3'b100);
+    expect_flag("restore tick flagged", 2, FlagSaturation, 1'b1);
+    send_clean(RestoreTicks + 2);
+    expect_count("second return", 2, 3);
+    expect_flag("mark gone", 2, FlagSaturation, 1'b0);
+
+    $display("leads 0 and 1 requested in the same tick");
+    send_clean(1, 3'b011);
+    send_clean(RestoreTicks);
+    if (restore !== 3'b011) begin
+      $display("%0d: restore_o %b, expected 011", cycle, restore);
+      errors++;
+    end
+    expect_count("same tick", 0, 3);
+    expect_count("same tick", 1, 4);
+
+    $display("count wraps after 256 requests");
+    for (int round = 0; round < 253; round++) begin
+      send_clean(1, 3'b001);
+      send_clean(RestoreTicks, '0);
+    end
+    expect_count("wrap", 0, 256);
+
+    $display("clear while a request is high");
+    send_clean(1, 3'b100);
+    send_clean(RestoreTicks);
+    @(negedge clk);
+    if (restore[2] !== 1'b1) begin
+      $display("%0d: no request high before the clear", cycle);
+      errors++;
+    end
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    for (int lead = 0; lead < NumLeads; lead++) restore_rises[lead] = 0;
+    if (restore !== '0 || restore_count !== '0) begin
+      $display("%0d: restore %b counts %h after the clear", cycle, restore, restore_count);
+      errors++;
+    end
+    send_clean(RestoreTicks + 2);
+    for (int lead = 0; lead < NumLeads; lead++) expect_count("after the clear", lead, 0);
   endtask
 
   // Flat line at its threshold
@@ -648,6 +844,7 @@ module tb_signal_quality;
     ticks_sent = 0;
     ticks_checked = 0;
     last_flags = '0;
+    foreach (restore_rises[lead]) restore_rises[lead] = 0;
     for (int lead = 0; lead < NumLeads; lead++) begin
       for (int flag = 0; flag < 4; flag++) begin
         flag_rises[lead][flag] = 0;
@@ -679,6 +876,7 @@ module tb_signal_quality;
       "noise": test_noise();
       "random": test_random();
       "clean_ecg": test_clean_ecg();
+      "restore": test_restore();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
