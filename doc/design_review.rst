@@ -15,7 +15,9 @@ average, a fit that follows the complex width, and a broad-complex detection
 channel) and reviewed before any RTL (rows 36 to 40). That revision is not
 built yet, so its rows name the tests planned for it, and the known-issues
 page lists them. The programmable learning length was reviewed the same way
-before its RTL (rows 41 to 45). Every case below held for the plan, and each
+before its RTL (rows 41 to 45), and so were the lead-return restore and join
+rule and the late-beat counter (rows 46 to 53), which build the fix of row 39.
+Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A row whose test does
 not exist yet says so, and the known-issues page lists it.
@@ -223,7 +225,7 @@ not exist yet says so, and the known-issues page lists it.
      - A lead rails at about 144 mV for 60 ms and returns. Restoring only the high-pass drops the notch input by about 0.8 of full scale, which rings for about 330 ms at 50 Hz with a slope some 20 times a QRS upstroke, and gives a false beat when the lead joins.
      - medium
      - Every section of the lead's conditioning chain is restored to the steady state of its present input, timed to the decimator output, and the lead joins the detection energy only after its own slope energy has stayed at noise level for a set span.
-     - Not built yet. ``top_lead_off_window`` shows the fault (known failure). Planned: a unit test of the restore with the lead railed at each sign.
+     - ``cond_restore`` (railed at each sign, high-pass in use and bypassed, a commit in the restore tick), ``signal_quality_restore``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_240bpm``, ``signal_path_lead_off``, ``top_lead_off_window``
    * - 40
      - A 160 ms complex of the same amplitude as a narrow biphasic one carries about a tenth of its slope energy, and by the largest D it has reached only 0.06 to 0.16 of the learned signal level against a threshold at a quarter. A longer integrator cannot make up a deficit that grows with width.
      - medium
@@ -254,3 +256,43 @@ not exist yet says so, and the known-issues page lists it.
      - low
      - The interface page gives the sampling cycle, 121 cycles after the timebase takes the tick's index, and which tick a write applies to.
      - ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``top_learn_write``
+   * - 46
+     - All three leads return together with muscle noise whose slope stays above the quiet level (RR 800 ticks, pause length 2,000). If every lead waits for the quiet rule, none joins before its use count reaches 4,095, the energy stays zero, the pause expires twice and about five beats are missed with every quality flag clear.
+     - medium
+     - The quiet rule applies only while at least one other lead is joined. With no lead joined, a lead joins on its use count alone, as before.
+     - ``qrs_join_all_noisy``, ``qrs_join_two_leads``
+   * - 47
+     - The ticks between a lead's return and its restore carry railed input and then the step of the restore, but every flag of the lead is clear, so a beat window over them reports the lead clean.
+     - medium
+     - Signal quality keeps a restore mark per lead, set on every unusable tick and cleared after the restore tick, and ORs it into the lead's saturation flag but not into ``usable_o``.
+     - ``signal_quality_restore``, ``signal_path_lead_off``
+   * - 48
+     - A lead could join on the tick a detection opens or a few ticks before it, so its baseline is taken inside the complex, and a join at s + 19 after a pacer pulse starts its baseline from a timing-blanked sample.
+     - medium
+     - Under the quiet rule a lead joins only when no complex is in progress (no open detection and the smoothed energy of the previous tick below half the threshold) and neither the tick nor the one before is energy- or timing-blanked. A window that arrives after the tick it covers is not covered, and the detector page says so.
+     - ``qrs_join_open``, ``qrs_join_blank``
+   * - 49
+     - With a lead-off debounce of 0 or 1 the comparator is sampled once per tick, so a clear sample at tick n bounds the flagged input only at bit 512n + 536, and a restore in tick n + 17, whose sample starts at bit 512n + 195, still holds bits taken with the electrode off.
+     - low
+     - The restore comes 18 ticks after the return (``RestoreDelay``), whose sample starts at bit 512n + 707.
+     - ``signal_quality_restore``
+   * - 50
+     - The restore takes one raw sample as the steady state, so a restore on an R apex leaves about -0.71 mV 20 ticks later at the 0.5 Hz high-pass, and mains returns through the notch with its 64-tick time constant.
+     - low
+     - Stated as a limitation on the conditioning page and in the known issues. The join rule waits out what remains.
+     - ``cond_restore``, ``qrs_join_quiet``
+   * - 51
+     - A target of a zero late count at the end of a record misses late beats before a clear in the middle of the record.
+     - low
+     - The benches count late real-time fiducials from the fiducial stream, and ``RSYNC_LATE`` is compared with the model in every detector test. ``qrs_late_count`` is built to produce late beats and is left out of the target.
+     - ``qrs_late_count``, every detector test
+   * - 52
+     - No test reached the new registers over APB, and the register header and the known issues were left out of the change.
+     - low
+     - Register tests over APB for reset values, a write to a read-only register, read-back and the first access after each reset; the header and the known issues follow the change.
+     - ``regs_lead_return``
+   * - 53
+     - A read of ``RSYNC_LATE``, ``LEAD_RESTORES`` or ``LEAD_JOINED`` in the cycle its value changes could return either value, and the order of work left open whether the quiet count uses the slope of tick n or of tick n - 1.
+     - low
+     - A read returns the value before the change, and the interface page says so. The quiet count of tick n uses the slope of tick n with the threshold before the tick's update.
+     - ``regs_lead_return``, ``qrs_join_quiet``

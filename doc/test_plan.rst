@@ -233,7 +233,7 @@ Corner cases of the requirements
      - ``top_pacer_corners``
      - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``
    * - Lead-off in the middle of a window
-     - ``top_lead_off_window`` (a known failure on a false detection after the lead returns, while the lead-off in the mask and the verdict are checked)
+     - ``top_lead_off_window`` (the lead-off in the mask, the verdict, no false detection after the lead returns, the restore count and the late count)
      - ``tracker_lead_off``, ``qrs_lead_off``
 
 At the top level no legitimate input puts three beats in flight. A beat's
@@ -333,7 +333,7 @@ records, and ``make test`` keeps the shorter tests of the same targets.
    * - ``top_pacer_record``
      - a paced record through the real pacer path, marks counted in ``PACER_COUNT`` (known failure on the detection statistics)
    * - ``top_lead_off_window``
-     - lead-off for 60 ms inside a beat's window (known failure on a false detection after the lead returns)
+     - lead-off for 60 ms inside a beat's window, with the lead restored and joined again without a false detection
 
 .. list-table:: Beat path and models
    :header-rows: 1
@@ -393,8 +393,8 @@ records of ``dv/lists/regress``, named in the last column.
      - Tests in ``make test``
      - Tests in ``make regress`` only
    * - Registers
-     - the register map, access rules, pulses, timebase, interrupts and soft reset
-     - ``regs_reset``, ``regs_access``, ``regs_errors``, ``regs_pulses``, ``regs_timebase``, ``regs_irq``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``regs_learn_ticks``, ``regs_all_seed7``, ``regs_header``
+     - the register map, access rules, pulses, timebase, interrupts, soft reset and the lead-return registers
+     - ``regs_reset``, ``regs_access``, ``regs_errors``, ``regs_pulses``, ``regs_timebase``, ``regs_irq``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``regs_learn_ticks``, ``regs_all_seed7``, ``regs_header``, ``regs_lead_return``
      - none
    * - Decimator
      - CIC and FIR response, saturation, run and clear, timing branch
@@ -405,16 +405,16 @@ records of ``dv/lists/regress``, named in the last column.
      - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``
      - none
    * - Conditioning engine
-     - every setting against a double-precision model, commits, clear and reset
-     - ``cond_random``, ``cond_ecg``, ``cond_step``, ``cond_settings``, ``cond_commits``, ``cond_commit_edge``, ``cond_clear``, ``cond_reset``, ``cond_spacing``, ``cond_saturation``
+     - every setting against a double-precision model, commits, clear and reset, and the lead restore
+     - ``cond_random``, ``cond_ecg``, ``cond_step``, ``cond_settings``, ``cond_commits``, ``cond_commit_edge``, ``cond_clear``, ``cond_reset``, ``cond_spacing``, ``cond_saturation``, ``cond_restore``
      - none
    * - Signal quality
-     - lead-off, saturation, flat line and noise flags
-     - ``signal_quality_lead_off``, ``signal_quality_saturation``, ``signal_quality_flat``, ``signal_quality_noise``, ``signal_quality_clean_ecg``, ``signal_quality_random``
+     - lead-off, saturation, flat line and noise flags, the restore request and the restore mark
+     - ``signal_quality_lead_off``, ``signal_quality_saturation``, ``signal_quality_flat``, ``signal_quality_noise``, ``signal_quality_clean_ecg``, ``signal_quality_random``, ``signal_quality_restore``
      - none
    * - QRS detector
-     - detection statistics, apex timing, pauses and search-back, leads, blanking, paced records, settings, clear and reset
-     - ``qrs_smoke``, ``qrs_stats_mixed_short``, ``qrs_stats_fast_short``, ``qrs_stats_slow_short``, ``qrs_stats_diagnostic_short``, ``qrs_stats_noisy_short``, ``qrs_stats_dense_short``, ``qrs_broad_premature``, ``qrs_broad_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_pause_inside``, ``qrs_pause_inside_weak``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``qrs_slow_search_back``, ``qrs_cold_30bpm``, ``qrs_rr240``, ``qrs_lead_off``, ``qrs_lead_enable``, ``qrs_lead_return``, ``qrs_blank``, ``qrs_pacer_spikes``, ``qrs_stats_paced_short``, ``qrs_clear``, ``qrs_reset``, ``qrs_learn_flat``, ``qrs_settings_low``, ``qrs_settings_high``, ``qrs_settings_change``, ``qrs_spacing``, ``qrs_clean_30bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_min_delay``, ``qrs_mains_change``, ``qrs_learn_restart``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``qrs_blank_on_r``, ``qrs_polarity_mode``, ``qrs_learn_quiet_30bpm``, ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_energy_spread``, ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_wide_large``, ``qrs_pacer_no_capture``, ``qrs_pacer_weak_paced``, ``qrs_pacer_learning``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_clear``, ``qrs_pacer_lead_off``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_negative_tail``
+     - detection statistics, apex timing, pauses and search-back, leads, blanking, paced records, settings, clear and reset, the lead join after a return and late real-time beats
+     - ``qrs_smoke``, ``qrs_stats_mixed_short``, ``qrs_stats_fast_short``, ``qrs_stats_slow_short``, ``qrs_stats_diagnostic_short``, ``qrs_stats_noisy_short``, ``qrs_stats_dense_short``, ``qrs_broad_premature``, ``qrs_broad_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_pause_inside``, ``qrs_pause_inside_weak``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``qrs_slow_search_back``, ``qrs_cold_30bpm``, ``qrs_rr240``, ``qrs_lead_off``, ``qrs_lead_enable``, ``qrs_lead_return``, ``qrs_blank``, ``qrs_pacer_spikes``, ``qrs_stats_paced_short``, ``qrs_clear``, ``qrs_reset``, ``qrs_learn_flat``, ``qrs_settings_low``, ``qrs_settings_high``, ``qrs_settings_change``, ``qrs_spacing``, ``qrs_clean_30bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_min_delay``, ``qrs_mains_change``, ``qrs_learn_restart``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``qrs_blank_on_r``, ``qrs_polarity_mode``, ``qrs_learn_quiet_30bpm``, ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_energy_spread``, ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_wide_large``, ``qrs_pacer_no_capture``, ``qrs_pacer_weak_paced``, ``qrs_pacer_learning``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_clear``, ``qrs_pacer_lead_off``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_negative_tail``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_learning``, ``qrs_join_blank``, ``qrs_join_open``, ``qrs_join_timeout``, ``qrs_join_240bpm``, ``qrs_join_two_leads``, ``qrs_join_all_noisy``, ``qrs_late_count``
      - ``qrs_stats_mixed``, ``qrs_stats_fast``, ``qrs_stats_slow``, ``qrs_stats_diagnostic``, ``qrs_stats_noisy``, ``qrs_stats_dense``, ``qrs_stats_paced``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_pacer_mixed``
    * - QRS detector learning
      - the learning length, writes during learning, the clamp
