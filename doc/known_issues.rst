@@ -50,8 +50,8 @@ Missed targets and weaknesses
      - A returning lead's filter sections are restored to the steady state of one input sample, which is exact only for a constant input. A restore on an R apex leaves about -0.71 mV 20 ticks later at the 0.5 Hz high-pass (a double-precision figure from the conditioning page, not measured), and mains returns through the notch with its 64-tick time constant. The join rule waits this out.
    * - Join fallback after a noisy return
      - A lead that never stays quiet joins at the first tick allowed once its use count reaches 4,095. With levels learned from noise, the detector's "no complex in progress" test rarely holds, so in ``qrs_join_timeout`` the lead joins 6,159 ticks after its return, 2,065 after the count reached 4,095. The 3.8 s on the detector page is therefore a lower bound.
-   * - Coverage of three units
-     - ``make coverage`` passes for the whole design (97 % of lines and 95 % of branches before the lead-return change), but three units are below 90 % on their own: the conditioning engine (85 % of lines, 79 % of branches, with ``rbl_cond_sequencer`` at 60 % of lines), the lifting engine (88 % of branches) and the beat tracker (88 % of branches). Their holes have not been analysed or closed with tests yet.
+   * - Coverage of two units
+     - ``make coverage`` passes for the whole design (97 % of lines and 95 % of branches in the last full run, before the lead-return change), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, so Verilator appears not to count those calls. This was not confirmed, and no test or exclusion closes them yet. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
      - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt at these targets added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The top-level bench still costs about 80 CPU seconds per simulated second (about 110 with coverage), of which the design's assertions take about a fifth, and the 45 top-level tests hold about 130 s of ECG, so the run stays well above 9,000 CPU seconds (see the README for the measured figure).
    * - Three beats in flight at 240 ms RR
