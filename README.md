@@ -117,8 +117,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Cells and area after synthesis for ASAP7 | | 341,203 cells, 79,724 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 24.7 ns, hold met, before placement (data pins only) | `make synth` |
 | Top-level simulation speed | | about 80 CPU seconds per simulated second, about 110 with coverage counting (`top_smoke` on an idle core) | every `top_*` test |
-| `make test` time | 10 minutes on 8 cores | not measured on an idle machine since the tests were shortened; the last run on a shared machine did not finish within the session (missed, see the known issues) | `make test` |
-| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | not measured since the tests were shortened; the top-level tests alone hold about 130 s of ECG at about 110 CPU seconds each (missed, see the known issues) | `/usr/bin/time bash .ci/run` |
+| `make test` time | 10 minutes on 8 cores | 8,605 s (143 minutes) for 244 tests on an 8-core machine shared with layout and simulation jobs, on about 3.8 cores on average; not measured on an idle machine (missed, see the known issues) | `make test` inside `.ci/run` |
+| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 33,458 CPU seconds (33,157 user and 301 system) and 148 minutes from a clean clone with an empty HOME on the same shared machine, 252 checks passed and 0 failed; the run under `taskset -c 0,1` was not made, because at this CPU time it needs over four and a half hours (missed, see the known issues) | `/usr/bin/time -v bash .ci/run` |
 
 ## Layout
 
@@ -150,19 +150,52 @@ fast corner than the flow's estimate.
 The model store and the tree engine are laid out at a reduced size
 (`rbl_pnr_pkg::ReducedCfg`: 16 trees, 16 features and 16 node words past the
 macro in each lane), because at full size they synthesize to 86,758 and 80,566
-cells. Their node RAMs keep the full 2,048-word macros. The QRS detector
-(43,647 cells) and the decimator (60,555 cells) are laid out at full size,
-because no field of `rbl_cfg_t` changes their size. The two-flop reset
-synchronizer is left to the top level.
+cells. Their node RAMs keep the full 2,048-word macros.
 
-| Unit | Cells | Area (um2) | Setup slack WC / BC | Hold slack WC / BC | Result |
-| --- | --- | --- | --- | --- | --- |
-| `rbl_regs` | 4,572 | 866 | 47.3 / 47.9 ns | 36.3 / 6.4 ps | routed, 0 DRC |
-| `rbl_rhythm` | 5,258 | 1,055 | 84.4 / 84.7 ns | 60.6 / 9.5 ps | routed, 0 DRC |
-| `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) |
+The QRS detector (43,647 cells) and the decimator (60,555 cells) are laid out
+by their child modules, because no field of `rbl_cfg_t` makes them smaller.
+Their ports and the package types behind them carry exactly three leads.
+`make pnr UNIT=rbl_qrs_detector` lays out the six children of the detector and
+`make pnr UNIT=rbl_decimator` the two of the decimator, and you can also name
+one child alone, for example `make pnr UNIT=rbl_qrs_fit`. A child keeps its
+default parameters, which are the values that its parent passes, and its ports
+are constrained like those of a unit. The cell counts below come from the
+synthesis step of `make pnr UNIT=...` for each child.
 
-Each row was measured by `make pnr UNIT=...` on the RTL of the learning-length
-change. The other units have not been laid out yet (see the known issues).
+| Parent | Child | Cells |
+| --- | --- | --- |
+| `rbl_qrs_detector` | `rbl_qrs_output` | 2,075 |
+| | `rbl_qrs_span` | 2,184 |
+| | `rbl_qrs_search` | 2,939 |
+| | `rbl_qrs_fit` | 8,531 |
+| | `rbl_qrs_front` | 11,546 |
+| | `rbl_qrs_timing` | 12,856 |
+| `rbl_decimator` | `rbl_cic` | 9,448 |
+| | `rbl_fir_engine` | 51,238 |
+
+Note that the parent's own logic is not laid out, and a path through it is
+timed only by `make synth`. In the detector this is the tick capture, the
+signal and noise levels and the detection state (about 3,500 cells, the
+parent's count less its children's). In the decimator it is the modulator
+clock divider, the bit synchronizer and the capture register. The FIR engine
+is still past 40,000 cells, because its three 128-word histories hold 3,072
+bits each, below the 4,096 bits at which `rbl_ram_sp` maps an array to a
+macro. They are built from flops and take about 49,000 of its cells.
+
+The two-flop reset synchronizer is left to the top level.
+
+| Unit | Cells | Area (um2) | Setup slack WC / BC | Hold slack WC / BC | Result | Measured by |
+| --- | --- | --- | --- | --- | --- | --- |
+| `rbl_regs` | 4,572 | 866 | 47.3 / 47.9 ns | 36.3 / 6.4 ps | routed, 0 DRC | `make pnr UNIT=rbl_regs` |
+| `rbl_rhythm` | 5,258 | 1,055 | 84.4 / 84.7 ns | 60.6 / 9.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_rhythm` |
+| `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) | `make pnr UNIT=rbl_snippet_reader` |
+| `rbl_signal_quality` | 9,751 | 1,347 | 83.5 / 84.3 ns | 68.3 / 5.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_signal_quality` |
+
+Cells are counted after synthesis, and the area is that of the placed cells,
+hold buffers included. The first three rows were measured on the RTL of the
+learning-length change, and the others on the RTL that blocks a model swap in a
+clear cycle. The child cell counts are from the same RTL. The units that are
+not listed have not been laid out yet (see the known issues).
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) simulates
 the netlist in Icarus with the ASAP7 cell models from an unknown state. It
