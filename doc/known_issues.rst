@@ -72,4 +72,4 @@ Checks not run
    * - ``make pnr`` on most units
      - Three of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``). The lifting engine was stopped in detailed routing with 311 violations at 70 % of the first pass, and the other nine units were not started. The QRS detector (43,647 cells) and the decimator (60,555 cells) are above the size the flow routes in a session, and no field of the configuration struct makes them smaller, so they may need to be laid out by their child modules.
    * - ``make gates``, the top-level test on the netlist
-     - The flattened netlist (865,000 Yosys cells) takes about 27 minutes to verilate and about an hour to compile on 8 jobs, and the test had not finished when these figures were taken. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The reset check from X in Icarus passed on a netlist synthesized before the model store's clear fix, and neither check was repeated on the current netlist.
+     - The test has not been run on the current netlist (347,776 cells). ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.

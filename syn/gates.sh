@@ -11,13 +11,42 @@ netlist=$build/synth/results/asap7/rbl/base/1_synth.v
 stdcell=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
 ram_model=$root/rtl/models/fakeram7_2048x39.sv
-reset_timeout=${GATES_RESET_TIMEOUT:-1800}
-build_timeout=${GATES_BUILD_TIMEOUT:-10800}
-test_timeout=${GATES_TEST_TIMEOUT:-21600}
+reset_limit=${GATES_RESET_LIMIT:-3600}
+build_limit=${GATES_BUILD_LIMIT:-10800}
+test_limit=${GATES_TEST_LIMIT:-21600}
 cd "$root"
 mkdir -p "$work"
 
+# Limit a step in CPU seconds rather than wall time, because the machine is shared and a loaded
+# one only slows the step down
+limited() {
+  local seconds=$1
+  shift
+  (ulimit -t "$seconds" && exec "$@")
+}
+
+# Name a status that the CPU limit caused
+over_limit() {
+  [[ $1 -eq 137 || $1 -eq 152 ]]
+}
+
+# Run a step and keep its wall and CPU seconds, children included
+timed() {
+  local name=$1
+  local TIMEFORMAT='%0R %0U %0S'
+  shift
+  { time "$@" 2>&3; } 3>&2 2> "$work/$name.time"
+}
+
+# Print the wall and CPU seconds of a step
+took() {
+  local wall user system
+  read -r wall user system < "$work/$1.time"
+  echo "$wall s wall, $((user + system)) s CPU"
+}
+
 fail() {
+  [[ -n ${reset_pid:-} ]] && { pkill -P "$reset_pid"; kill "$reset_pid"; } 2> /dev/null
   echo "gates: $1"
   echo "gates: FAIL"
   exit 1
@@ -27,7 +56,7 @@ fail() {
 [[ -s $netlist ]] || fail "no netlist in $build/synth, run make synth BUILD=$build first"
 read_mark=$(dirname "$netlist")/1_1_yosys_canonicalize.rtlil
 [[ -e $read_mark ]] || read_mark=$netlist
-newer=$(find rtl -name '*.sv' -newer "$read_mark" | head -3 | tr '\n' ' ')
+newer=$(find rtl syn/config.mk -newer "$read_mark" \( -name '*.sv' -o -name '*.f' -o -name '*.mk' \) | head -3 | tr '\n' ' ')
 [[ -z $newer ]] || fail "netlist older than $newer, run make synth BUILD=$build again"
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"
 cells=$(ls "$stdcell"/*RVT*.v 2> /dev/null)
@@ -38,32 +67,37 @@ sequential_lib=$(ls "$libs"/asap7sc7p5t_SEQ_RVT_TT_*.lib 2> /dev/null | head -1)
 cells="$cells $stdcell/empty.v"
 instances=$(grep -cE '^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s' "$netlist")
 macros=$(grep -cE '^\s+fakeram7_2048x39\s' "$netlist")
+[[ $instances -gt 0 ]] || fail "no ASAP7 cells in $netlist"
 echo "gates: $netlist, $instances cells and $macros RAM macros"
 
-# Reset from X in Icarus, which keeps four states
-echo "gates: building the reset check with Icarus"
-start=$(date +%s)
-# shellcheck disable=SC2086
-timeout "$build_timeout" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset -I dv/gates \
-  dv/gates/tb_gates_reset.sv "$netlist" "$ram_model" $cells > "$work/reset_build.log" 2>&1
-status=$?
-grep -v "sorry: ifnone with an edge-sensitive path" "$work/reset_build.log" | tail -20
-[[ $status -eq 0 && -s $work/reset.vvp ]] || fail "Icarus build failed (status $status)"
-echo "gates: running the reset check"
-timeout "$reset_timeout" vvp -n "$work/reset.vvp" | tee "$work/reset.log"
-status=${PIPESTATUS[0]}
-reset_seconds=$(($(date +%s) - start))
-reset_result=FAIL
-[[ $status -eq 0 ]] && grep -q "^gates reset: PASS" "$work/reset.log" && reset_result=PASS
-[[ $status -eq 124 ]] && echo "gates: reset check timed out after $reset_timeout s"
-echo "gates: reset check $reset_result in $reset_seconds s"
+# Check reset from X in Icarus, which keeps four states, while Verilator builds the test
+reset_check() {
+  local status
+  # shellcheck disable=SC2086
+  timed reset_build limited "$build_limit" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset -I dv/gates \
+    dv/gates/tb_gates_reset.sv "$netlist" "$ram_model" $cells > "$work/reset_build.log" 2>&1
+  status=$?
+  grep -v "sorry: ifnone with an edge-sensitive path" "$work/reset_build.log" | tail -20
+  [[ $status -eq 0 && -s $work/reset.vvp ]] || { echo "gates reset: Icarus build failed (status $status)"; return 1; }
+  echo "gates reset: built in $(took reset_build)"
+  timed reset_run limited "$reset_limit" vvp -n "$work/reset.vvp"
+  status=$?
+  echo "gates reset: ran in $(took reset_run)"
+  over_limit $status && echo "gates reset: stopped at its limit of $reset_limit CPU seconds"
+  return $status
+}
+echo "gates: starting the reset check with Icarus in the background"
+reset_check > "$work/reset.log" 2>&1 &
+reset_pid=$!
 
 # Flatten the cells into the netlist, because Verilator takes hours to inline 350,000 cell
 # instances. Yosys reads neither the specify blocks nor the UDP tables of the cell models, so the
 # combinational models are read from copies without specify blocks, the UDP definitions are
 # skipped through their include guards, and the flops take the functions of the Liberty file.
+# The nets are renamed to short private names and ABC maps the logic between the flops to simple
+# gates, because Verilator time grows with name length and gate count. Both steps keep the logic
+# equivalent.
 echo "gates: flattening the cells with Yosys"
-start=$(date +%s)
 mkdir -p "$work/cells"
 combinational=""
 for model in $cells; do
@@ -77,42 +111,53 @@ for udp in dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 d
   guards="$guards -D_udp_def_altos_$udp"
 done
 flat=$work/rbl_top_flat.v
-timeout "$build_timeout" yosys -q -l "$work/flatten.log" -p "read_verilog $guards $combinational; \
+timed flatten limited "$build_limit" yosys -q -p "read_verilog $guards $combinational; \
   read_liberty -ignore_miss_func $sequential_lib; read_liberty -lib $libs/fakeram7_2048x39.lib; \
-  read_verilog $netlist; hierarchy -top rbl_top; flatten -noscopeinfo; opt_clean; \
-  write_verilog -noattr $flat" > /dev/null 2>&1
+  read_verilog $netlist; hierarchy -top rbl_top; flatten -noscopeinfo; rename -hide w:* c:*; \
+  simplemap; opt -fast; abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX; opt_clean; \
+  tee -o $work/flat_stat.txt stat; write_verilog -noattr $flat" > "$work/flatten.log" 2>&1
 status=$?
 [[ $status -eq 0 && -s $flat ]] || { tail -20 "$work/flatten.log"; fail "Yosys flattening failed (status $status)"; }
-echo "gates: flattened in $(($(date +%s) - start)) s"
+flat_cells=$(awk '$NF == "cells" {print $1; exit}' "$work/flat_stat.txt")
+echo "gates: flattened to $flat_cells Yosys cells in $(took flatten)"
 
-# One top-level test in Verilator. The model code is about 180 MB of C++, so it is compiled in
-# many small groups, and the code that runs once at start-up without optimisation.
-echo "gates: building the top-level test with Verilator on $jobs jobs"
-start=$(date +%s)
+# Verilate and compile the top-level test apart, to time each step
+echo "gates: verilating the top-level test"
+rm -rf "$work/tb_gates"
 mkdir -p "$work/tb_gates"
-timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-SPECIFYIGN --timescale 1ns/1ps --x-assign unique --x-initial unique -O2 -j "$jobs" \
-  --output-groups $((jobs * 16)) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -CFLAGS -fno-var-tracking \
-  -f dv/gates/tb_gates.f "$flat" "$ram_model" --top-module tb_gates -Mdir "$work/tb_gates" \
-  -o Vtb_gates > "$work/tb_gates/build.log" 2>&1
+timed verilate limited "$build_limit" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -O2 -j "$jobs" --output-groups $((jobs * 8)) \
+  -CFLAGS -fno-var-tracking -f dv/gates/tb_gates.f "$flat" "$ram_model" --top-module tb_gates \
+  -Mdir "$work/tb_gates" -o Vtb_gates > "$work/tb_gates/build.log" 2>&1
 status=$?
-build_seconds=$(($(date +%s) - start))
+if [[ $status -eq 0 ]]; then
+  echo "gates: verilated in $(took verilate), compiling on $jobs jobs"
+  timed compile limited "$build_limit" make -C "$work/tb_gates" -f Vtb_gates.mk -j "$jobs" \
+    OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2 Vtb_gates >> "$work/tb_gates/build.log" 2>&1
+  status=$?
+fi
 test_result=FAIL
-test_seconds=0
 if [[ $status -ne 0 || ! -x $work/tb_gates/Vtb_gates ]]; then
   grep -E "%Error|error:" "$work/tb_gates/build.log" | head -20
-  echo "gates: Verilator build failed (status $status) after $build_seconds s"
+  echo "gates: Verilator build failed (status $status)"
 else
-  echo "gates: built in $build_seconds s, running the test"
-  start=$(date +%s)
-  timeout "$test_timeout" "$work/tb_gates/Vtb_gates" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  echo "gates: compiled in $(took compile), running the test"
+  timed test limited "$test_limit" "$work/tb_gates/Vtb_gates" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     | tee "$work/tb_gates.log"
   status=${PIPESTATUS[0]}
-  test_seconds=$(($(date +%s) - start))
+  echo "gates: top-level test ran in $(took test)"
   [[ $status -eq 0 ]] && grep -q "^TEST PASSED" "$work/tb_gates.log" && test_result=PASS
-  [[ $status -eq 124 ]] && echo "gates: top-level test timed out after $test_timeout s"
+  over_limit $status && echo "gates: top-level test stopped at its limit of $test_limit CPU seconds"
 fi
-echo "gates: top-level test $test_result in $test_seconds s of wall time"
+echo "gates: top-level test $test_result"
+
+# Collect the reset check
+wait "$reset_pid"
+status=$?
+cat "$work/reset.log"
+reset_result=FAIL
+[[ $status -eq 0 ]] && grep -q "^gates reset: PASS" "$work/reset.log" && reset_result=PASS
+echo "gates: reset check $reset_result"
 
 echo "gates: $instances cells, reset check $reset_result, top-level test $test_result"
 [[ $reset_result == PASS && $test_result == PASS ]] || { echo "gates: FAIL"; exit 1; }

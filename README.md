@@ -197,15 +197,43 @@ learning-length change, and the others on the RTL that blocks a model swap in a
 clear cycle. The child cell counts are from the same RTL. The units that are
 not listed have not been laid out yet (see the known issues).
 
-`make gates` (outside CI, after `make synth` with the same `BUILD`) simulates
-the netlist in Icarus with the ASAP7 cell models from an unknown state. It
-fails if `pready`, `pslverr`, any AXI valid or ready, `irq_o`, `rsync_o` or
-`mod_clk_o` is X or Z in reset or in the 512 cycles after. It then runs one
-top-level test in Verilator on a flattened netlist, covering register
-accesses, three model loads over AXI and a beat record compared with the
-reference model. A missing or stale netlist, missing cell models, a crash or a
-time-out fails. The reset check passed on a netlist of 346,302 cells; the
-netlist test has not finished yet (see the known issues).
+`make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
+synthesized netlist in two simulations that run side by side.
+
+- Icarus runs the netlist with the ASAP7 cell models from an unknown state,
+  with no random initial values. The check fails if `pready`, `pslverr`, any
+  AXI valid or ready, `irq_o`, `rsync_o` or `mod_clk_o` is X or Z in reset or
+  in the 512 cycles after, and it reads the ID register.
+- Verilator runs the top-level test `gates` on a two-state copy of the
+  netlist. Yosys replaces every cell by its function, gives the nets short
+  names and maps the logic between the flops to simple gates with ABC. These
+  steps keep the logic equivalent and shorten the Verilator build and run.
+  The test covers register accesses, three model loads over AXI (a bad CRC,
+  a node that points to itself and the model of the test) and a beat record
+  compared with the reference model. It sets `LEARN_TICKS` to its floor of
+  674 ticks, so it ends after about 1.2 s of ECG.
+
+A missing or stale netlist, missing cell models, a crash or a step past its
+limit fails. The limits count CPU seconds (`GATES_RESET_LIMIT`,
+`GATES_BUILD_LIMIT` and `GATES_TEST_LIMIT`, by default 3,600, 10,800 and
+21,600), so a loaded machine slows a step down without failing it. The script
+prints the wall and CPU time of every step.
+
+| Step | Result | Wall time |
+| --- | --- | --- |
+| Icarus build of the reset check | built | 1,113 s |
+| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 2,825 s (188 s of CPU) |
+| Yosys flattening and ABC mapping | 365,529 Yosys cells, 5.5 GB peak | 6,789 s |
+| Verilator | 115 MB of C++ in 287 files | 426 s |
+| C++ compile on 4 jobs, 159 units | not finished, 7 runtime units compiled | over 1,500 s |
+| Top-level test `gates` | not started | |
+
+The rows were measured by `make gates JOBS=4` under `nice -n 10` on the
+netlist of `make synth` (347,776 cells), while 12 to 40 other jobs shared the
+eight cores, so the wall times are many times the CPU times. The one exception
+is the reset check run. It was stopped early inside `make gates`, and the
+Icarus image built by that run was then simulated again by hand. The test on the netlist
+has not finished yet (see the known issues).
 
 ## Repository
 
