@@ -114,8 +114,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 341,203 cells, 79,724 um2 with 10 `fakeram7_2048x39` macros | `make synth` |
-| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 24.7 ns, hold met, before placement (data pins only) | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 347,776 cells, 80,365 um2 with 10 `fakeram7_2048x39` macros, on the RTL before the lead-return change | `make synth` |
+| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 23.6 ns, hold slack 0.0 ps, before placement (data pins only), on the same RTL | `make synth` |
 | Top-level simulation speed | | about 80 CPU seconds per simulated second, about 110 with coverage counting (`top_smoke` on an idle core) | every `top_*` test |
 | `make test` time | 10 minutes on 8 cores | 8,605 s (143 minutes) for 244 tests on an 8-core machine shared with layout and simulation jobs, on about 3.8 cores on average; not measured on an idle machine (missed, see the known issues) | `make test` inside `.ci/run` |
 | Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 33,458 CPU seconds (33,157 user and 301 system) and 148 minutes from a clean clone with an empty HOME on the same shared machine, 252 checks passed and 0 failed; the run under `taskset -c 0,1` was not made, because at this CPU time it needs over four and a half hours (missed, see the known issues) | `/usr/bin/time -v bash .ci/run` |
