@@ -34,8 +34,11 @@ memory over AXI4. Software controls it over APB4.
   40 or 150 Hz low-pass per lead) on one multiply-shift-accumulate datapath,
   with a shadow coefficient bank and commits at the tick boundary.
 - Lead-off, saturation, flat-line and muscle-noise flags per lead and tick.
+- A returning lead's filter sections restored to the steady state of its
+  input, and its join to the detection energy held until its slope is quiet.
 - QRS detection with adaptive thresholds, refractory period, search-back,
-  pause decisions, the beat-free watermark and a fixed-delay R-sync pulse.
+  pause decisions, the beat-free watermark, a fixed-delay R-sync pulse and a
+  count of real-time beats decided too late for it.
 - In-place five-level LeGall 5/3 lifting into a 4,096-tick history per lead.
 - Three beat slots with RR, coefficient, band-energy, QRS width and amplitude
   features posted the tick they become final.
