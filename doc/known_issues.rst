@@ -25,8 +25,6 @@ Missed targets and weaknesses
      - With the pacer detector's windows from the modulator input, ``signal_path_paced_a`` gives 15 of 15 beats with 2 false detections (positive predictivity 88.2 %) and ``signal_path_paced_b`` misses 2 of 17 beats (sensitivity 88.2 %), against 99.5 % each. On ten paced records of the same generator at two filter settings (318 beats, signal model alone) the detector reaches 75.8 % and 93.4 %. There are three causes. First, a pulse reaches the conditioning filters, and the mains notch (quality factor 10) rings with a time constant of about 64 ms after the 24-tick window while a recharge tail swings the other way, so the slope energy crosses the threshold after the window (``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_clear``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``). Pulses inside the learning period feed the same residue into the learned levels, which then stay above most beats for seconds (``qrs_pacer_learning``). Second, broad complexes (paced, ventricular, wide) carry far less slope energy than narrow biphasic ones and stay below the learned threshold (``qrs_energy_spread``, ``qrs_pacer_weak_paced``). ``qrs_pacer_mixed`` shows both causes in one record. Third, a pulse above the CIC rail gets no mark (see below). Three fixes for the first cause were built as models and measured on the ten records. Slope energy from the timing branch for 96 ticks after each window gave 82.4 % and 98.9 % but turned paced beats of ``qrs_stats_paced`` late. A confirmation of post-pulse detections by a timing-branch energy gave 83.6 % and 97.8 %. Holding the conditioning engine's input over each window at the input of one mains period earlier, so that no pulse reaches the filters, gave 86.2 % and 98.9 %, removed every false detection within 150 ms of a window, and passed ``top_pacer_record``, but it removed the R wave of a native beat with a pulse on it, which ``top_pacer_corners`` then missed. None of them is in the design. The hold together with a detector rule that still finds a beat whose R wave lies in a window is the most promising next step.
    * - Paced record at the top level
      - ``top_pacer_record`` misses one of four beats and adds one false detection (sensitivity and positive predictivity 75 %). Every mark, window and fiducial equals the model, so the design follows the pacer and detector pages. The false detection at tick 5437 follows a 34 mV pulse on a T wave, as in ``signal_path_paced_a``. The missed beat at 3.385 s is the first paced beat after learning, and its pulse's window ends 42 ticks before it. The threshold learned from the record's narrow biphasic complexes stays above it, as in ``signal_path_paced_b``.
-   * - Detection after lead-off in the middle of a window
-     - ``top_lead_off_window`` shows the lead-off in the beat record's quality mask and the verdict comes, but the detector adds one false detection after the lead returns (positive predictivity 66.7 % on its three detections). The lead rails at full scale for 60 ms and joins the detector 255 ticks after it is back in use. At that tick the 0.5 Hz high-pass output is still recovering from the rail with a slope like a QRS upstroke, and the false fiducial falls on the join. The RTL follows the QRS detector page here. A join rule that also waits for the lead's slope to settle is the likely fix. The unit records do not show it, because their full scale is 8 mV against about 144 mV in the block, so a railed lead there is only a few times a QRS complex.
    * - R-sync polarity learned from the timing branch
      - The timing FIR attenuates a narrow R wave more than a wide S wave, so a lead whose R is only slightly taller than a wider S can learn the S. ``RSYNC_POLARITY`` forces the polarity of such a lead.
    * - QRS detection in heavy muscle noise
@@ -70,6 +68,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on most units
-     - Three of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``). The lifting engine was stopped in detailed routing with 311 violations at 70 % of the first pass, and the other nine units were not started. The QRS detector (43,647 cells) and the decimator (60,555 cells) are above the size the flow routes in a session, and no field of the configuration struct makes them smaller, so they may need to be laid out by their child modules.
+     - Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the six children by which the QRS detector is laid out. The pacer detector and the reduced tree engine were still being routed when these figures were taken, and ``rbl_qrs_output`` was repeated after its hold repair reached the buffer limit, which is now raised. The record writer, the conditioning engine, the lifting engine, the reduced model store, the beat tracker, the other five children of the QRS detector and both children of the decimator have not been laid out. Hold repair at the slow corner takes most of the time (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner. The decimator's FIR engine (51,238 cells) is past the size that the flow routes in a session, because its three 3,072-bit histories stay below the macro threshold of ``rbl_ram_sp`` and are built from flops. The QRS detector's own tick capture, levels and detection state (about 3,500 cells) are not laid out by its children, and paths through them are timed only by ``make synth``.
    * - ``make gates``, the top-level test on the netlist
      - The test has not been run on the current netlist (347,776 cells). ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.
