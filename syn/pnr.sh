@@ -21,12 +21,30 @@ all_units=(
   rbl_qrs_detector
   rbl_decimator
 )
-units=("$@")
-[[ ${#units[@]} -gt 0 ]] || units=("${all_units[@]}")
 
-# Check the unit names before a long run
-for unit in "${units[@]}"; do
-  [[ " ${all_units[*]} " == *" $unit "* ]] || { echo "pnr: $unit is not a unit of rbl_top"; exit 1; }
+# Lay out the two units past the flow's size limit by their child modules. The children keep their
+# default parameters, which are the values that the parent passes.
+declare -A children=(
+  [rbl_qrs_detector]="rbl_qrs_output rbl_qrs_span rbl_qrs_search rbl_qrs_fit rbl_qrs_front rbl_qrs_timing"
+  [rbl_decimator]="rbl_cic rbl_fir_engine"
+)
+child_units=" ${children[*]} "
+
+# Expand a parent into its children and check every name before a long run
+requested=("$@")
+[[ ${#requested[@]} -gt 0 ]] || requested=("${all_units[@]}")
+units=()
+for unit in "${requested[@]}"; do
+  if [[ -n ${children[$unit]:-} ]]; then
+    read -ra parts <<< "${children[$unit]}"
+    echo "pnr: $unit is laid out by its children ${parts[*]}"
+    units+=("${parts[@]}")
+  elif [[ " ${all_units[*]} " == *" $unit "* || $child_units == *" $unit "* ]]; then
+    units+=("$unit")
+  else
+    echo "pnr: $unit is not a unit of rbl_top or a child that is laid out alone"
+    exit 1
+  fi
 done
 
 [[ -n ${FLOW_HOME:-} ]] || { echo "pnr: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }

@@ -146,9 +146,14 @@ on the other side:
 | Output, minimum | -80 ps |
 
 The minimum delays model the fast corner. Because they do not scale with the
-corner, the inputs take hold buffers at the slow corner. Hold is repaired to
-25 ps, because the clock tree after extraction is up to 20 ps faster at the
-fast corner than the flow's estimate.
+corner, the inputs take hold buffers at the slow corner, and hold repair takes
+most of the layout time of a unit with wide registered ports. In
+`make pnr UNIT=rbl_tree_engine` the reduced tree engine took 7,856 hold
+buffers, which added 18 % to its cell area, and `rbl_qrs_output` needs more
+buffers than half its instance count, so the repair may insert as many buffers
+as the unit has instances. Hold is repaired to 25 ps, because the clock tree
+after extraction is up to 20 ps faster at the fast corner than the flow's
+estimate.
 
 The model store and the tree engine are laid out at a reduced size
 (`rbl_pnr_pkg::ReducedCfg`: 16 trees, 16 features and 16 node words past the
@@ -193,6 +198,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_rhythm` | 5,258 | 1,055 | 84.4 / 84.7 ns | 60.6 / 9.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_rhythm` |
 | `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) | `make pnr UNIT=rbl_snippet_reader` |
 | `rbl_signal_quality` | 9,751 | 1,347 | 83.5 / 84.3 ns | 68.3 / 5.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_signal_quality` |
+| `rbl_qrs_span` (QRS detector) | 2,184 | 259 | 46.5 / 47.5 ns | 36.6 / 22.1 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
