@@ -650,17 +650,7 @@ module tb_regs;
     hw2reg.lead_restore_count = '0;
     hw2reg.lead_joined = '0;
     @(negedge clk);
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.paddr = offset_of("JOIN_QUIET");
-    apb_req.pwrite = 1'b0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    #1;
-    check("pready of the first access after the clear", apb_rsp.pready, 1);
-    check("JOIN_QUIET in the first access after the clear", apb_rsp.prdata, 10);
-    @(negedge clk);
-    apb_req = '0;
+    read_join_quiet_now("the clear", 10);
     expect_read("RSYNC_LATE", 32'd0);
     expect_read("LEAD_RESTORES", 32'd0);
     expect_read("LEAD_JOINED", 32'd0);
@@ -672,6 +662,13 @@ module tb_regs;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    read_join_quiet_now("reset", 64);
+    check("reg2hw.join_quiet after reset", reg2hw.join_quiet, 64);
+    clear_pulses();
+  endtask
+
+  // Read JOIN_QUIET with its setup phase in this cycle
+  task automatic read_join_quiet_now(string after, logic [31:0] expected);
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
     apb_req.paddr = offset_of("JOIN_QUIET");
@@ -679,12 +676,10 @@ module tb_regs;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #1;
-    check("pready of the first access after reset", apb_rsp.pready, 1);
-    check("JOIN_QUIET in the first access after reset", apb_rsp.prdata, 64);
+    check($sformatf("pready of the first access after %s", after), apb_rsp.pready, 1);
+    check($sformatf("JOIN_QUIET in the first access after %s", after), apb_rsp.prdata, expected);
     @(negedge clk);
     apb_req = '0;
-    check("reg2hw.join_quiet after reset", reg2hw.join_quiet, 64);
-    clear_pulses();
   endtask
 
   // Let registered pulses reach the counters
