@@ -120,8 +120,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Cells and area after synthesis for ASAP7 | | 347,776 cells, 80,365 um2 with 10 `fakeram7_2048x39` macros, on the RTL before the lead-return change | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 23.6 ns, hold slack 0.0 ps, before placement (data pins only), on the same RTL | `make synth` |
 | Top-level simulation speed | | about 80 CPU seconds per simulated second, about 110 with coverage counting (`top_smoke` on an idle core) | every `top_*` test |
-| `make test` time | 10 minutes on 8 cores | 8,605 s (143 minutes) for 244 tests on an 8-core machine shared with layout and simulation jobs, on about 3.8 cores on average; not measured on an idle machine (missed, see the known issues) | `make test` inside `.ci/run` |
-| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 33,458 CPU seconds (33,157 user and 301 system) and 148 minutes from a clean clone with an empty HOME on the same shared machine, 252 checks passed and 0 failed; the run under `taskset -c 0,1` was not made, because at this CPU time it needs over four and a half hours (missed, see the known issues) | `/usr/bin/time -v bash .ci/run` |
+| `make test` time | 10 minutes on 8 cores | 4,424 s (74 minutes) for 258 tests on 8 cores, with other jobs on the machine at a lower priority (missed, see the known issues) | `make test` inside `.ci/run` |
+| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 33,074 CPU seconds (32,798 user and 276 system) and 78 minutes on 8 cores from a clean clone with an empty HOME, 266 checks passed and 0 failed; the run under `taskset -c 0,1` was not made, because at this CPU time it needs over four and a half hours (missed, see the known issues) | `/usr/bin/time -v bash .ci/run` |
 
 ## Layout
 
