@@ -56,9 +56,9 @@ lint:
 
 # The frontend ties an undriven net to an x constant at module level, so look for those
 elab:
-	@mkdir -p build $(BUILD)
-	yosys -q -s syn/elab.ys -l $(BUILD)/elab.log
-	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" build/elab.il; then \
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -p "script syn/elab.ys; tee -q -o $(BUILD)/elab_stat.txt stat; write_rtlil $(BUILD)/elab.il"
+	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab.il; then \
 	  echo "elab: undriven nets above"; exit 1; fi
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 

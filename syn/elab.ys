@@ -7,5 +7,3 @@ flatten
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_* t:$_DLATCHSR_*
-tee -o build/elab_stat.txt stat
-write_rtlil build/elab.il
