@@ -49,7 +49,7 @@ Missed targets and weaknesses
    * - Join fallback after a noisy return
      - A lead that never stays quiet joins at the first tick allowed once its use count reaches 4,095. With levels learned from noise, the detector's "no complex in progress" test rarely holds, so in ``qrs_join_timeout`` the lead joins 6,159 ticks after its return, 2,065 after the count reached 4,095. The 3.8 s on the detector page is therefore a lower bound.
    * - Coverage of two units
-     - ``make coverage`` passes for the whole design (97 % of lines and 95 % of branches in the last full run, before the lead-return change), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, so Verilator appears not to count those calls. This was not confirmed, and no test or exclusion closes them yet. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
+     - ``make coverage`` passes for the whole design (97 % of lines and 95 % of branches in the last full run, before the lead-return change), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, because Verilator 5.052 does not count those calls. A ten-line module whose function of a two-bit select is called from a continuous assignment and from an ``always_comb`` block, with the select stepping through all four values, showed every case item of the function with a count of zero. No test or exclusion closes them yet, and the per-unit figures cannot show which of those items the tests reach. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
      - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench for a faster testbench, and its changes were not ready to land with a full run. The best figure is the last whole run, 33,074 CPU seconds and 78 minutes on 8 cores with other jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 74 minutes, of which the 39 top-level tests take most, at about 80 CPU seconds per simulated second (about 110 with coverage). The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs over four and a half hours.
    * - Three beats in flight at 240 ms RR
