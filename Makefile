@@ -44,7 +44,8 @@ TB_CFLAGS = -MAKEFLAGS OPT_FAST=$(call TB_OPT,$(1)) -MAKEFLAGS OPT_SLOW=$(call T
 TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
 
 # The top-level testbench takes the whole design, a unit testbench lists its own RTL
-TB_RTL = $(if $(filter tb_top,$(1)),-f rtl/rbl_sim.f,-f rtl/rbl_common.f rtl/models/fakeram7_2048x39.sv)
+RAM_MODELS = rtl/models/fakeram7_2048x39.sv rtl/models/fakeram7_128x64.sv
+TB_RTL = $(if $(filter tb_top,$(1)),-f rtl/rbl_sim.f,-f rtl/rbl_common.f $(RAM_MODELS))
 
 .PHONY: all lint test regress coverage elab formal mutants synth gates pnr clean tb sim
 

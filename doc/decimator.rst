@@ -374,6 +374,40 @@ The script also prints the timing sets.
      - 0.2208
      - 0.2431
 
+History RAM
+-----------
+
+Each lead has its own FIR history of 128 words of 24 bits. Words 0 to 31 hold
+the stage-1 ring of CIC samples, words 32 to 95 the stage-2 ring of stage-1
+results and words 96 to 127 the timing ring of tick samples. ``rbl_ram_sp``
+places each history on one ``fakeram7_128x64`` macro and leaves its upper 40
+bits unused.
+
+A CIC sample write, a write-back and a tap read never meet on one lead's
+history in the same cycle, and every tap cycle reads the history of its lead.
+The engine takes the read data only in the cycle after that read, so it does
+not depend on what the macro returns after a write or idle cycle. The
+assertions ``a_one_access`` and ``a_tap_read`` check both rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells after synthesis
+     - Area (um2)
+     - Measured by
+   * - ``rbl_fir_engine``
+     - 9,734, three macros included
+     - 2,095, of which 1,032 for the macros
+     - synthesis step of ``make pnr UNIT=rbl_fir_engine``
+   * - ``rbl_decimator``
+     - 18,967, three macros included
+     - 3,159
+     - the flow's ``synth`` target with ``syn/pnr/config.mk`` and ``RBL_UNIT=rbl_decimator``
+
+The area counts each macro at 344 um2, the area in its Liberty file, while
+its LEF gives 16.72 by 21.60 um (361 um2).
+
 Registers
 ---------
 

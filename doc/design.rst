@@ -244,6 +244,54 @@ The latency stays under 50 ms for every D up to 32. For one complex shape it
 is fixed to within a tick. Across shapes it spreads by a few ticks, because
 the conditioning low-pass is not linear phase (see the known issues).
 
+RAMs
+----
+
+Every RAM array sits behind ``rbl_ram_sp``, a single-port wrapper with one
+cycle of read latency. ``rdata_o`` is registered and carries the word read in
+the previous cycle. In flops and in the macro simulation models it holds its
+value through write and idle cycles, but the macros themselves need not, so a
+user must take ``rdata_o`` only in the cycle after its read.
+
+The wrapper chooses the implementation from the array size. An array of at
+most 128 words and 64 bits is placed on one ``fakeram7_128x64`` macro once it
+holds more than 1,024 bits, because in flops it takes about 0.8 um2 a bit,
+against 530 um2 for the macro with its 2 um placement halo. An array that
+does not fit that macro and holds more than 4,096 bits is tiled on 2,048-word
+``fakeram7_2048x39`` macros. Any other array is built from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Words x width
+     - Count
+     - Implementation
+   * - ``rbl_fir_engine`` history
+     - 128 x 24
+     - 3
+     - one ``fakeram7_128x64`` each
+   * - ``rbl_model_store`` node words 0 to 2,047
+     - 2,048 x 32
+     - 4
+     - one ``fakeram7_2048x39`` each
+   * - ``rbl_model_store`` node words 2,048 to 2,111
+     - 64 x 32
+     - 4
+     - one ``fakeram7_128x64`` each
+   * - ``rbl_lifting_engine`` history
+     - 4,096 x 39
+     - 3
+     - two ``fakeram7_2048x39`` each
+
+The area figures come from the flow's ``synth`` target with
+``syn/pnr/config.mk`` and ``RBL_UNIT=rbl_ram_sp``, which synthesizes the
+wrapper with its default parameters (64 words of 32 bits). Before the
+``fakeram7_128x64`` mapping this array was built from flops and took 12,169
+cells and 1,686 um2. The LEF of ``fakeram7_128x64`` gives 16.72 by 21.60 um
+(361 um2). The reduced model store that ``make pnr`` lays out keeps its 16
+node words past 2,048 (512 bits) in flops.
+
 Resets
 ------
 

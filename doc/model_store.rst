@@ -12,7 +12,7 @@ Banks
 
 Each bank contains:
 
-- two lane RAMs of ``Cfg.LaneNodes`` (2,112) node words, each a 2,048-word ``rbl_ram_sp`` (one fakeram7_2048x39 macro) for indices 0 to 2,047 and a 64-word ``rbl_ram_sp`` in flops for indices 2,048 to 2,111
+- two lane RAMs of ``Cfg.LaneNodes`` (2,112) node words, each a 2,048-word ``rbl_ram_sp`` (one fakeram7_2048x39 macro) for indices 0 to 2,047 and a 64-word ``rbl_ram_sp`` (one fakeram7_128x64 macro) for indices 2,048 to 2,111
 - a descriptor table of 64 entries and a tree table of 64 entries, in flops
 - its version, feature count, tree count, and the P of each lane (for the budget check of later loads)
 

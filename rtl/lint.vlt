@@ -11,3 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rbl_top.sv" -match "*cic_*"
 lint_off -rule UNUSEDSIGNAL -file "*rbl_top.sv" -match "*snippet_read_*"
 // The loader drives only the read channels of its request struct
 lint_off -rule UNUSEDSIGNAL -file "*rbl_top.sv" -match "*read_req*"
+// An array narrower than the 128 x 64 macro leaves the upper read bits of the macro unused
+lint_off -rule UNUSEDSIGNAL -file "*rbl_ram_sp.sv" -match "*small_rdata*"

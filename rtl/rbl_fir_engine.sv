@@ -471,6 +471,12 @@ module rbl_fir_engine
       |-> !(active_q && lead_q == lead_t'(lead)));
   end
 
+  // Read the history on every tap cycle, because the accumulator takes rdata_o only in the cycle
+  // after a read, and a history macro need not hold it through write and idle cycles
+  a_tap_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
+    active_q |-> ram_req[lead_q] && !ram_we[lead_q]);
+
   // The timing sets reach 2^43.05 at full scale, the decimating stages stay below 2^43
   a_accumulator_headroom :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !running)

@@ -17,9 +17,12 @@ export ADDER_MAP_FILE =
 # Map for area, because the 122 ns cycle leaves wide margin
 export ABC_AREA = 1
 
-# History and model store arrays map to the 2048 x 39 macro through rbl_ram_sp
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+# rbl_ram_sp places the lifting histories and the node RAMs on the 2048 x 39 macro, and the FIR
+# histories and the node words past 2,048 on the 128 x 64 macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 
 export CORNER = WC
 export CORNERS = WC BC

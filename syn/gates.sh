@@ -10,7 +10,7 @@ netlist=$build/synth/results/asap7/rbl/base/1_synth.v
 [[ -s $netlist ]] || netlist=$build/synth/results/asap7/rbl/base/1_2_yosys.v
 stdcell=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
-ram_model=$root/rtl/models/fakeram7_2048x39.sv
+ram_models="$root/rtl/models/fakeram7_2048x39.sv $root/rtl/models/fakeram7_128x64.sv"
 reset_limit=${GATES_RESET_LIMIT:-3600}
 build_limit=${GATES_BUILD_LIMIT:-10800}
 test_limit=${GATES_TEST_LIMIT:-21600}
@@ -63,10 +63,11 @@ cells=$(ls "$stdcell"/*RVT*.v 2> /dev/null)
 sequential=$(ls "$stdcell"/*SEQ_RVT*.v 2> /dev/null)
 sequential_lib=$(ls "$libs"/asap7sc7p5t_SEQ_RVT_TT_*.lib 2> /dev/null | head -1)
 [[ -n $cells && -n $sequential && -s $stdcell/empty.v ]] || fail "no ASAP7 cell models in $stdcell"
-[[ -n $sequential_lib && -s $libs/fakeram7_2048x39.lib ]] || fail "no ASAP7 libraries in $libs"
+[[ -n $sequential_lib && -s $libs/fakeram7_2048x39.lib && -s $libs/fakeram7_128x64.lib ]] \
+  || fail "no ASAP7 libraries in $libs"
 cells="$cells $stdcell/empty.v"
 instances=$(grep -cE '^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s' "$netlist")
-macros=$(grep -cE '^\s+fakeram7_2048x39\s' "$netlist")
+macros=$(grep -cE '^\s+fakeram7_(2048x39|128x64)\s' "$netlist")
 [[ $instances -gt 0 ]] || fail "no ASAP7 cells in $netlist"
 echo "gates: $netlist, $instances cells and $macros RAM macros"
 
@@ -75,7 +76,7 @@ reset_check() {
   local status
   # shellcheck disable=SC2086
   timed reset_build limited "$build_limit" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset -I dv/gates \
-    dv/gates/tb_gates_reset.sv "$netlist" "$ram_model" $cells > "$work/reset_build.log" 2>&1
+    dv/gates/tb_gates_reset.sv "$netlist" $ram_models $cells > "$work/reset_build.log" 2>&1
   status=$?
   grep -v "sorry: ifnone with an edge-sensitive path" "$work/reset_build.log" | tail -20
   [[ $status -eq 0 && -s $work/reset.vvp ]] || { echo "gates reset: Icarus build failed (status $status)"; return 1; }
@@ -113,6 +114,7 @@ done
 flat=$work/rbl_top_flat.v
 timed flatten limited "$build_limit" yosys -q -p "read_verilog $guards $combinational; \
   read_liberty -ignore_miss_func $sequential_lib; read_liberty -lib $libs/fakeram7_2048x39.lib; \
+  read_liberty -lib $libs/fakeram7_128x64.lib; \
   read_verilog $netlist; hierarchy -top rbl_top; flatten -noscopeinfo; rename -hide w:* c:*; \
   simplemap; opt -fast; abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX; opt_clean; \
   tee -o $work/flat_stat.txt stat; write_verilog -noattr $flat" > "$work/flatten.log" 2>&1
@@ -125,9 +127,10 @@ echo "gates: flattened to $flat_cells Yosys cells in $(took flatten)"
 echo "gates: verilating the top-level test"
 rm -rf "$work/tb_gates"
 mkdir -p "$work/tb_gates"
+# shellcheck disable=SC2086
 timed verilate limited "$build_limit" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -O2 -j "$jobs" --output-groups $((jobs * 8)) \
-  -CFLAGS -fno-var-tracking -f dv/gates/tb_gates.f "$flat" "$ram_model" --top-module tb_gates \
+  -CFLAGS -fno-var-tracking -f dv/gates/tb_gates.f "$flat" $ram_models --top-module tb_gates \
   -Mdir "$work/tb_gates" -o Vtb_gates > "$work/tb_gates/build.log" 2>&1
 status=$?
 if [[ $status -eq 0 ]]; then

@@ -22,11 +22,10 @@ all_units=(
   rbl_decimator
 )
 
-# Lay out the two units past the flow's size limit by their child modules. The children keep their
+# Lay out the unit past the flow's size limit by its child modules. The children keep their
 # default parameters, which are the values that the parent passes.
 declare -A children=(
   [rbl_qrs_detector]="rbl_qrs_output rbl_qrs_span rbl_qrs_search rbl_qrs_fit rbl_qrs_front rbl_qrs_timing"
-  [rbl_decimator]="rbl_cic rbl_fir_engine"
 )
 child_units=" ${children[*]} "
 

@@ -40,17 +40,19 @@ STA_LIBS="${sta_libs[*]}" STA_NETLIST=$netlist sta -no_init -exit "$root/syn/sta
 cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat")
 area=$(grep -m1 -E "Chip area" "$stat" | awk '{print $NF}')
 macros=$(grep -c "fakeram7_2048x39 " "$netlist" || true)
+small_macros=$(grep -c "fakeram7_128x64 " "$netlist" || true)
 memories=$(grep -cE '\$mem|\$mem_v2' "$stat" || true)
 worst_setup=$(grep -m1 "^worst slack max" "$work/sta.log" | awk '{print $NF}')
 worst_hold=$(grep -m1 "^worst slack min" "$work/sta.log" | awk '{print $NF}')
-echo "synth: cells $cells, area $area um2, macros $macros"
+echo "synth: cells $cells, area $area um2, macros $macros fakeram7_2048x39 and $small_macros fakeram7_128x64"
 echo "synth: worst setup slack $worst_setup ps, worst hold slack $worst_hold ps at the slow corner"
 grep -E "^Startpoint|^Endpoint|slack \(" "$work/sta.log" | head -30
 
 status=0
 [[ -n $cells && -n $area ]] || { echo "synth: cell report unparsed"; status=1; }
 [[ -n $worst_setup && -n $worst_hold ]] || { echo "synth: timing report unparsed"; status=1; }
-[[ $macros -eq 10 ]] || { echo "synth: $macros RAM macros, expected 10"; status=1; }
+[[ $macros -eq 10 ]] || { echo "synth: $macros fakeram7_2048x39 macros, expected 10"; status=1; }
+[[ $small_macros -eq 7 ]] || { echo "synth: $small_macros fakeram7_128x64 macros, expected 7"; status=1; }
 [[ $memories -eq 0 ]] || { echo "synth: unmapped memory in the netlist"; status=1; }
 if [[ -n $worst_setup ]] && awk "BEGIN{exit !($worst_setup < 0)}"; then
   echo "synth: negative setup slack"; status=1

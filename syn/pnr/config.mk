@@ -28,9 +28,13 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export ABC_AREA = 1
 
-# History and model store arrays map to the 2048 x 39 macro through rbl_ram_sp
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+# rbl_ram_sp places the lifting histories and the node RAMs on the 2048 x 39 macro and the FIR
+# histories on the 128 x 64 macro. The 16 node words past the macro of the reduced model store stay
+# in flops.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export MACRO_PLACE_HALO = 2 2
 
 # The fakeram macros have an abstract view only, so their cells stay empty in the GDS

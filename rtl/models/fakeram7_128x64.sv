@@ -1,0 +1,25 @@
+// Simulation model of the 128 x 64 single-port macro
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] memory_q[128];
+
+  // Hold the read word through write and idle cycles, as the flop array in rbl_ram_sp does
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        memory_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= memory_q[addr_in];
+      end
+    end
+  end
+
+endmodule

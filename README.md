@@ -93,10 +93,12 @@ make lint elab test coverage formal mutants
   copy of the RTL, builds that copy's unit bench and runs the test that should
   catch it, several at a time.
 - `make synth` (outside CI) synthesizes the whole design with the OpenROAD
-  flow's synthesis step for ASAP7, maps the history and model store arrays to
-  `fakeram7_2048x39` macros, and times the netlist with OpenSTA at the slow
-  corner. It fails on negative slack, a missing or unparsed report, a macro
-  count other than 10, or an unmapped memory.
+  flow's synthesis step for ASAP7 and times the netlist with OpenSTA at the
+  slow corner. `rbl_ram_sp` places the lifting histories and the node RAMs on
+  10 `fakeram7_2048x39` macros, and the FIR histories and the 64 node words
+  past 2,048 in each lane on 7 `fakeram7_128x64` macros. It fails on negative
+  slack, a missing or unparsed report, another count of either macro, or an
+  unmapped memory.
 
 The filter design scripts and the conditioning checks use NumPy and SciPy,
 which `.ci/run` installs into `build/venv`.
@@ -117,7 +119,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 347,776 cells, 80,365 um2 with 10 `fakeram7_2048x39` macros, on the RTL before the lead-return change | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 347,776 cells, 80,365 um2 with 10 `fakeram7_2048x39` macros, on the RTL before the lead-return change and before the FIR histories and the node words past 2,048 moved to `fakeram7_128x64` macros (not measured again since) | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 23.6 ns, hold slack 0.0 ps, before placement (data pins only), on the same RTL | `make synth` |
 | Top-level simulation speed | | about 80 CPU seconds per simulated second, about 110 with coverage counting (`top_smoke` on an idle core) | every `top_*` test |
 | `make test` time | 10 minutes on 8 cores | 4,424 s (74 minutes) for 258 tests on 8 cores, with other jobs on the machine at a lower priority (missed, see the known issues) | `make test` inside `.ci/run` |
@@ -157,18 +159,22 @@ estimate.
 
 The model store and the tree engine are laid out at a reduced size
 (`rbl_pnr_pkg::ReducedCfg`: 16 trees, 16 features and 16 node words past the
-macro in each lane), because at full size they synthesize to 86,758 and 80,566
-cells. Their node RAMs keep the full 2,048-word macros.
+macro in each lane), because at full size they synthesize to 50,547 and 80,566
+cells. Their node RAMs keep the full 2,048-word macros, and the reduced model
+store keeps its 16 node words past the macro (512 bits) in flops. The full-size
+model store took 86,758 cells before its 64 node words past the macro moved to
+`fakeram7_128x64` macros. The figure of 50,547 comes from the flow's `synth`
+target with `syn/pnr/config.mk`, `RBL_UNIT=rbl_model_store` and
+`DESIGN_NAME=rbl_model_store`.
 
-The QRS detector (43,647 cells) and the decimator (60,555 cells) are laid out
-by their child modules, because no field of `rbl_cfg_t` makes them smaller.
-Their ports and the package types behind them carry exactly three leads.
-`make pnr UNIT=rbl_qrs_detector` lays out the six children of the detector and
-`make pnr UNIT=rbl_decimator` the two of the decimator, and you can also name
-one child alone, for example `make pnr UNIT=rbl_qrs_fit`. A child keeps its
-default parameters, which are the values that its parent passes, and its ports
-are constrained like those of a unit. The cell counts below come from the
-synthesis step of `make pnr UNIT=...` for each child.
+The QRS detector (43,647 cells) is laid out by its child modules, because no
+field of `rbl_cfg_t` makes it smaller. Its ports and the package types behind
+them carry exactly three leads. `make pnr UNIT=rbl_qrs_detector` lays out the
+six children of the detector, and you can also name one child alone, for
+example `make pnr UNIT=rbl_qrs_fit`. A child keeps its default parameters,
+which are the values that its parent passes, and its ports are constrained like
+those of a unit. The cell counts below come from the synthesis step of
+`make pnr UNIT=...` for each child.
 
 | Parent | Child | Cells |
 | --- | --- | --- |
@@ -178,17 +184,20 @@ synthesis step of `make pnr UNIT=...` for each child.
 | | `rbl_qrs_fit` | 8,531 |
 | | `rbl_qrs_front` | 11,546 |
 | | `rbl_qrs_timing` | 12,856 |
-| `rbl_decimator` | `rbl_cic` | 9,448 |
-| | `rbl_fir_engine` | 51,238 |
 
 Note that the parent's own logic is not laid out, and a path through it is
-timed only by `make synth`. In the detector this is the tick capture, the
-signal and noise levels and the detection state (about 3,500 cells, the
-parent's count less its children's). In the decimator it is the modulator
-clock divider, the bit synchronizer and the capture register. The FIR engine
-is still past 40,000 cells, because its three 128-word histories hold 3,072
-bits each, below the 4,096 bits at which `rbl_ram_sp` maps an array to a
-macro. They are built from flops and take about 49,000 of its cells.
+timed only by `make synth`. This is the tick capture, the signal and noise
+levels and the detection state (about 3,500 cells, the parent's count less its
+children's).
+
+The decimator is laid out whole. Its FIR engine places each of its three
+128-word histories of 24 bits on one `fakeram7_128x64` macro, whose LEF gives
+16.72 by 21.60 um (361 um2). The flow's `synth` target with
+`syn/pnr/config.mk` and `RBL_UNIT=rbl_decimator` gives 18,967 cells for the
+decimator, the three macros included, and 3,159 um2, and with
+`RBL_UNIT=rbl_fir_engine` 9,734 cells and 2,095 um2 for the FIR engine. With
+the histories in flops the decimator took 60,555 cells, 51,238 of them in the
+FIR engine.
 
 The two-flop reset synchronizer is left to the top level.
 
@@ -248,9 +257,9 @@ has not finished yet (see the known issues).
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | design, file lists `rbl.f` (synthesis) and `rbl_sim.f` (simulation, adds the RAM macro model) |
+| `rtl/` | design, file lists `rbl.f` (synthesis) and `rbl_sim.f` (simulation, adds the RAM macro models) |
 | `dv/` | reference model, environment, unit and top-level testbenches, test lists, mutant table |
 | `doc/` | specification in reStructuredText |
 | `scripts/` | filter design, synthetic ECG, test runner, mutant runner |
-| `syn/` | elaboration script, RAM macro black box, synthesis configuration, constraints and timing script |
+| `syn/` | elaboration script, RAM macro black boxes, synthesis configuration, constraints and timing script |
 | `sw/` | C register header |
