@@ -68,6 +68,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on most units
-     - Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the six children by which the QRS detector is laid out. The pacer detector and the reduced tree engine were still being routed when these figures were taken, and ``rbl_qrs_output`` was repeated after its hold repair reached the buffer limit, which is now raised. The record writer, the conditioning engine, the lifting engine, the reduced model store, the beat tracker, the other five children of the QRS detector and the decimator have not been laid out. Hold repair at the slow corner takes most of the time (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner. The decimator's FIR engine now places its three histories on ``fakeram7_128x64`` macros, so the whole decimator synthesizes to 18,967 cells, within the size that the flow routes in a session, and ``make pnr UNIT=rbl_decimator`` lays it out whole. The QRS detector's own tick capture, levels and detection state (about 3,500 cells) are not laid out by its children, and paths through them are timed only by ``make synth``.
+     - Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out. The pacer detector and the reduced tree engine were still being routed when these figures were taken, and ``rbl_qrs_output`` was repeated after its hold repair reached the buffer limit, which is now raised. The record writer, the conditioning engine, the lifting engine, the reduced model store, the beat tracker, the other six children of the QRS detector and the decimator have not been laid out. Hold repair at the slow corner takes most of the time (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner. The decimator's FIR engine now places its three histories on ``fakeram7_128x64`` macros, so the whole decimator synthesizes to 18,967 cells, within the size that the flow routes in a session, and ``make pnr UNIT=rbl_decimator`` lays it out whole.
    * - ``make gates``, the top-level test on the netlist
      - The test has not been run on the current netlist (347,776 cells). ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.

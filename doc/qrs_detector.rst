@@ -992,6 +992,45 @@ before it:
 9. Armed bit (cleared on a report, else set when past learning and
    ``s[n] < THR``), levels, polarity scores, R-sync events of tick n.
 
+Structure
+---------
+
+The detector is built from seven child modules. ``rbl_qrs_detector`` itself
+contains only their instances, the wires between them, the lead selection
+(``usable_i & lead_enable_i``) and the checks of the tick strobe spacing and
+index step, whose helper flops synthesis drops. Every synthesized register
+of the detector is inside a child, and a layout of the detector child by
+child leaves out only the three gates of the lead selection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``rbl_qrs_timing``
+     - latched timing samples, blanking windows, ``since`` and mains change
+       counters, peak delay line
+   * - ``rbl_qrs_front``
+     - low-pass, slope, energy and smoother, baselines, extremes, polarity
+       scores and the timing peak signal, with ``rbl_qrs_join`` for the lead
+       join
+   * - ``rbl_qrs_decision``
+     - tick capture and clamped settings, learning, signal and noise levels,
+       thresholds, armed bit, noise peaks, open detection, real-time decision,
+       report flags and watermark
+   * - ``rbl_qrs_span``
+     - peak span of three 16-tick blocks
+   * - ``rbl_qrs_search``
+     - search-back candidate, RR history, deadlines and pause expiry
+   * - ``rbl_qrs_fit``
+     - sub-tick fit of the apex
+   * - ``rbl_qrs_output``
+     - output cycle, counters and watermark output, with ``rbl_qrs_rsync``
+       for the R-sync pulse
+
+Every parameter of a child defaults to the value that the detector passes, so
+a child synthesized alone is the one in the design.
+
 Verification
 ------------
 

@@ -22,6 +22,7 @@ rtl/rbl_qrs_timing.sv
 rtl/rbl_qrs_fit.sv
 rtl/rbl_qrs_span.sv
 rtl/rbl_qrs_search.sv
+rtl/rbl_qrs_decision.sv
 rtl/rbl_qrs_rsync.sv
 rtl/rbl_qrs_join.sv
 rtl/rbl_qrs_output.sv

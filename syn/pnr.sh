@@ -25,7 +25,7 @@ all_units=(
 # Lay out the unit past the flow's size limit by its child modules. The children keep their
 # default parameters, which are the values that the parent passes.
 declare -A children=(
-  [rbl_qrs_detector]="rbl_qrs_output rbl_qrs_span rbl_qrs_search rbl_qrs_fit rbl_qrs_front rbl_qrs_timing"
+  [rbl_qrs_detector]="rbl_qrs_output rbl_qrs_span rbl_qrs_search rbl_qrs_fit rbl_qrs_decision rbl_qrs_front rbl_qrs_timing"
 )
 child_units=" ${children[*]} "
 

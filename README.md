@@ -170,7 +170,7 @@ target with `syn/pnr/config.mk`, `RBL_UNIT=rbl_model_store` and
 The QRS detector (43,647 cells) is laid out by its child modules, because no
 field of `rbl_cfg_t` makes it smaller. Its ports and the package types behind
 them carry exactly three leads. `make pnr UNIT=rbl_qrs_detector` lays out the
-six children of the detector, and you can also name one child alone, for
+seven children of the detector, and you can also name one child alone, for
 example `make pnr UNIT=rbl_qrs_fit`. A child keeps its default parameters,
 which are the values that its parent passes, and its ports are constrained like
 those of a unit. The cell counts below come from the synthesis step of
@@ -182,13 +182,16 @@ those of a unit. The cell counts below come from the synthesis step of
 | | `rbl_qrs_span` | 2,184 |
 | | `rbl_qrs_search` | 2,939 |
 | | `rbl_qrs_fit` | 8,531 |
+| | `rbl_qrs_decision` | 11,465 |
 | | `rbl_qrs_front` | 11,546 |
 | | `rbl_qrs_timing` | 12,856 |
 
-Note that the parent's own logic is not laid out, and a path through it is
-timed only by `make synth`. This is the tick capture, the signal and noise
-levels and the detection state (about 3,500 cells, the parent's count less its
-children's).
+Note that logic of the detector outside its children is not laid out, and a
+path through it is timed only by `make synth`. This is only the lead selection
+(three AND gates), because the tick capture, the signal and noise levels, the
+thresholds and the detection state are in `rbl_qrs_decision`. The children
+together take 51,596 cells, more than the 43,647 of the detector synthesized
+whole, because synthesis of a child alone cannot share logic across its ports.
 
 The decimator is laid out whole. Its FIR engine places each of its three
 128-word histories of 24 bits on one `fakeram7_128x64` macro, whose LEF gives
@@ -212,8 +215,9 @@ The two-flop reset synchronizer is left to the top level.
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
 learning-length change, and the others on the RTL that blocks a model swap in a
-clear cycle. The child cell counts are from the same RTL. The units that are
-not listed have not been laid out yet (see the known issues).
+clear cycle. The child cell counts are from the same RTL, except that of
+`rbl_qrs_decision`, which comes from the first RTL that contains it. The units
+that are not listed have not been laid out yet (see the known issues).
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
 synthesized netlist in two simulations that run side by side.
