@@ -81,7 +81,7 @@ timebase register holds the index of the new tick and increments after it.
 The decimator's timing branch sample of the same tick follows 68 cycles after
 ``sample_valid_o`` and reaches the QRS detector before the tick bus does. The
 pacer detector works on every 16 kHz CIC sample and sends each blanking
-window at least 3,357 cycles before the decimator sample of its first tick.
+window at least 2,333 cycles before the decimator sample of its first tick.
 The conditioning engine captures the timebase with the sample and runs its
 microprogram, which finishes within 1,024 cycles. Signal quality adds the
 flags and drives the tick bus one strobe per tick. The QRS detector and the

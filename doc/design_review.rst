@@ -17,6 +17,8 @@ built yet, so its rows name the tests planned for it, and the known-issues
 page lists them. The programmable learning length was reviewed the same way
 before its RTL (rows 41 to 45), and so were the lead-return restore and join
 rule and the late-beat counter (rows 46 to 53), which build the fix of row 39.
+The pacer detector's rail rule and its later decision of a mark were reviewed
+the same way before their RTL (rows 54 to 58).
 Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A row whose test does
@@ -296,3 +298,28 @@ not exist yet says so, and the known-issues page lists it.
      - low
      - A read returns the value before the change, and the interface page says so. The quiet count of tick n uses the slope of tick n with the threshold before the tick's update.
      - ``regs_lead_return``, ``qrs_join_quiet``
+   * - 54
+     - An electrode lifts and the input steps to +137 mV for 1.0 ms, then swings to -137 mV and stays there. The jump to the low rail is tested, falls, and hits at an age of 17, so a mark, a count and a 24-tick window come out while the lead is still railed at the decision. The same happens for +100 mV for 1.5 ms and with the signs reversed.
+     - medium
+     - In the sample in which a mark becomes final, every lead of the mark that is railed in that sample is taken out of it, and a mark with no lead left is dropped without a strobe, a count or a window. A biphasic pulse whose lead is still railed then, which needs its phases to last longer than the longest width, loses that lead, and the pacer page says so.
+     - ``pacer_rail_flip`` (rail-to-rail steps of both sign orders, alone and with a 30 mV copy on another lead), ``pacer_large_pulses``
+   * - 55
+     - A biphasic pulse of 1 + 1 ms at 100 mV hits at its phase change, so arming resumes only 32 samples (2.0 ms) after the return from the second rail, short of the 3 ms modulator recovery that the hold-off was meant to cover.
+     - low
+     - While a mark is open, every return from a rail on any lead sets the hold-off to 48 again, so no lead arms until 48 samples after the last return inside the span. The window arrival is unchanged.
+     - ``pacer_large_biphasic`` (0.5 + 0.5, 1 + 1, 1 + 1.5 and 1 + 1.75 ms at 100 mV, each with a 5 mV pulse 2.5 or 4 ms after the return)
+   * - 56
+     - A 100 mV pulse of 0.1 ms hits at its onset plus 2, and ``PACER_CTRL.ENABLE`` falls or a soft reset arrives 20 samples later. The open mark is dropped, which it was before only in the first three samples after the hit.
+     - low
+     - None for the disable, which stops blanking for every later pulse as well, and the pacer page states that a pulse whose mark is still open is handled like a pulse after the disable. A soft reset restarts the decimator, the conditioning and the QRS detector together with this unit, so the pulse reaches no detector unblanked.
+     - ``pacer_controls`` (a disable and a clear inside the span of a 100 mV pulse, and a disable in its decision sample)
+   * - 57
+     - A 2 ms pulse that hits at its onset plus 34 suppresses the mark of a second 2 ms pulse 81 samples after the onset, and that pulse's response reaches tick :math:`\tau_0 + 21`, past a window shorter than 19 ticks.
+     - low
+     - The pacer page states that an unmarked second pulse is blanked only when ``PACER_BLANK`` is at least 19 ticks for two 2 ms pulses and at least 15 for two 0.5 ms pulses 3 ms apart. The reset value is 24.
+     - ``pacer_large_biphasic`` (second pulse inside the hold-off, which checks the missing mark but not that the window covers the pulse's response), ``pacer_window``
+   * - 58
+     - A railed pulse is steep within 51 modulator bits of its start at a noise threshold of 5,000 LSB, not 48, and the extra decision delay of a 2 ms pulse is 4 to 7 samples, not 5.
+     - low
+     - The figures are corrected. The onset lead of three samples (96 bits) still covers the start.
+     - ``pacer_large_pulses``

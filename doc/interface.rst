@@ -537,6 +537,10 @@ Requests that meet
      - the detector samples the register in the cycle of its tick strobe, 121 cycles after the timebase takes the tick's index. A write whose access phase comes before that cycle applies to that tick, and one whose access phase is in that cycle or later applies from the next tick
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
+   * - ``PACER_WIDTH`` write while a mark is open
+     - the pacer detector uses the new longest width from the next 16 kHz sample on, for the width test, the guard and the decision of the open mark, so the mark can become final earlier or later, never before the third sample of its gather and never past its onset plus 44 samples
+   * - ``PACER_CTRL.ENABLE`` cleared while a mark is open, also in its decision sample
+     - the mark is dropped without an event, a count or a window
    * - ``JOIN_QUIET`` write and a detector tick
      - as for ``LEARN_TICKS``, the detector samples the register in the cycle of its tick strobe
    * - a late fiducial, a restore request or a join and the soft reset's clear in one cycle

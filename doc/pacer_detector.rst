@@ -3,10 +3,14 @@ Pacer detector
 
 The pacer detector (``rbl_pacer_detector``) finds pacemaker pulses in each
 lead's 16 kHz CIC output. A pulse is a steep slope followed, within set width
-limits, by a steep slope of the opposite sign. The unit marks every pulse once,
-however many leads see it, counts the marks and gives the QRS detector a
-blanking window in tick indices for each mark, so that the pulse's response in
-the filtered signals is never taken for a QRS complex.
+limits, by a steep slope of the opposite sign. A pulse too large for the CIC
+drives its lead past the rail level, and it still counts when the lead comes
+back from the rail within the same limits. The unit marks every pulse once,
+however many leads see it, and decides each mark only after the longest width
+has passed, so that every edge of the pulse lies inside the mark's span. It
+counts the marks and gives the QRS detector a blanking window in tick indices
+for each mark, so that the pulse's response in the filtered signals is never
+taken for a QRS complex.
 
 Every value on this page is an integer and the arithmetic is exact, so you can
 reproduce every output bit from the inputs at the accepted strobes.
@@ -113,23 +117,45 @@ with the lead's threshold
    T_l[n] = \max(T, N_l[n])
 
 where :math:`T` is the slope threshold (``PACER_SLOPE``) and :math:`N_l[n]` is
-the lead's noise threshold (see Noise level).
+the lead's noise threshold (see Noise level). Sample :math:`n` is railed high
+when :math:`c_l[n] \ge 2^{19}` (``PacerRailLevel``, half the CIC full scale)
+and railed low when :math:`c_l[n] \le -2^{19}`. Consecutive samples of a lead
+railed with the same sign form a railed run. Sample :math:`-1` is not
+railed. Sample :math:`n` lies inside a run when samples :math:`n` and
+:math:`n-1` are railed with the same sign, and it is a return when sample
+:math:`n-1` is railed and sample :math:`n` does not lie inside a run.
 
-- the sample rises when :math:`d_l[n] > T_l[n]`
-- the sample falls when :math:`d_l[n] < -T_l[n]`
-- the sample is railed when :math:`|c_l[n]| \ge 2^{19}`, half the CIC full scale
+- the sample rises when :math:`d_l[n] > T_l[n]` and it does not lie inside a run
+- the sample falls when :math:`d_l[n] < -T_l[n]` and it does not lie inside a run
 
-A guard counter :math:`g_l` keeps a lead out of use near a rail and at the
-start of a run, because a railed modulator and the CIC filling from a zero
-state both produce steep slopes of either sign. :math:`g_l` is 64 at the start
-of every run. Each sample reads :math:`g_l` first and then sets it to 64 if the
-sample is railed, or decrements it if it is above zero. The first 64 samples
-of a run are therefore never used, and neither are a railed sample and the 64
-samples after it.
+The first sample of a run and the return are therefore tested like any other
+sample, and the samples between them never rise or fall, because the
+difference of a modulator at its rail carries no pulse edge. A sample that
+jumps from one rail to the other is the return of one run and the first
+sample of the next. Its difference is tested, and it can give a hit like any
+other sample (see Marks for the lead that is still railed when its mark is
+decided).
+
+Each lead counts the length :math:`r_l[n]` of its current run, the number of
+its samples up to and including sample :math:`n`, or zero when sample
+:math:`n` is not railed. The count saturates at 41 and runs whatever the
+enables and usable flags are.
+
+A guard counter :math:`g_l` keeps a lead out of use at the start of a run of
+accepted samples and after a railed run that lasts longer than the longest width :math:`W_{max}`
+(see Width test), because the CIC filling from a zero state and a modulator
+leaving a long rail both produce steep slopes of either sign. :math:`g_l` is
+64 at the start of every run of accepted samples. Each sample reads :math:`g_l` first and then
+sets it to 64 if the sample is railed and :math:`r_l[n] > W_{max}`, or
+decrements it if it is above zero. The first 64 samples of a run are
+therefore never used. A railed run that reaches :math:`W_{max} + 1` samples
+takes the lead out of use from its next sample until 64 samples after its
+last railed sample, so neither its return nor the modulator's recovery can
+give a hit. A shorter run leaves the guard alone.
 
 Lead :math:`l` is in use at sample :math:`n` when ``enable_i``,
-``lead_enable_i[l]`` and ``usable_i[l]`` are high, :math:`g_l` read zero and
-the sample is not railed.
+``lead_enable_i[l]`` and ``usable_i[l]`` are high and :math:`g_l` read zero.
+A railed sample does not by itself take the lead out of use.
 
 Noise level
 -----------
@@ -155,15 +181,18 @@ and at the start of every run. Sample :math:`n` updates them to
    \qquad
    b_l \leftarrow b_l + |d_l[n]| - \left\lfloor \frac{b_l}{128} \right\rfloor
 
-when lead :math:`l` is in use at sample :math:`n` and the sample neither
-rises nor falls. Otherwise both sums keep their values. The rise and fall
-tests that decide the update use :math:`T_l[n]`, which comes from the sums
-before the sample. A sum cannot exceed its length (32 or 128) times the
-largest difference that enters it, and a lead in use has
-:math:`|d_l| < 2^{20}`, so 25 and 27 bits hold them.
+when lead :math:`l` is in use at sample :math:`n`, neither sample :math:`n`
+nor sample :math:`n-1` is railed, and the sample neither rises nor falls.
+Otherwise both sums keep their values. The rise and fall tests that decide
+the update use :math:`T_l[n]`, which comes from the sums before the sample. A
+sum cannot exceed its length (32 or 128) times the largest difference that
+enters it, and two samples below the rail differ by less than
+:math:`2^{20}`, so 25 and 27 bits hold them.
 
 A sample that passes the threshold never enters the sums. These include the
-steepest samples of every pulse edge. The rest of an edge adds less than
+steepest samples of every pulse edge. A railed sample and a return never
+enter them either, so a pulse that rails its lead leaves the sums as they
+were before it. The rest of an edge adds less than
 :math:`T_l` per sample, which lifts :math:`N_l` by less than 7/32 of
 :math:`T_l` per sample. In quiet conditions this keeps the threshold below a
 pulse's own second edge. Inside a burst, where :math:`N_l` is already close to
@@ -201,6 +230,17 @@ updates each lead from the state it had before the sample:
 A lead disarmed in a sample is not armed again in the same sample. When
 :math:`W_{min} > W_{max}` no pulse is ever found.
 
+Railed samples take part in these steps like any other sample. A lead armed
+by the leading edge of a pulse that rails it ages through the run, because a
+sample inside a run neither rises nor falls, and it gets its hit at the
+return, or at the first steep sample of the trailing edge after it, when
+that comes at :math:`k \le W_{max}`. A lead whose leading edge is already
+railed in its first steep sample is armed by that sample. A run that outlasts
+:math:`W_{max}` disarms the lead without a hit and sets the guard, so a lead
+that stays at a rail longer than the longest width, such as a lead that
+comes off, never gives a mark. A railed run is thus judged exactly like a
+pulse below the rail, with its return as the trailing edge.
+
 An early opposite slope is passed over and does not disarm the lead. The
 leading edge of a 0.1 ms pulse of about 1.5 mV can pass the threshold in one
 sample only, and the first sample of its trailing edge can then pass it at
@@ -210,24 +250,100 @@ sample only, and the first sample of its trailing edge can then pass it at
 Marks
 -----
 
-The first hit on any lead starts a gather of three samples, the hit's own and
-the two after it, and sets :math:`h` to 48. In the third sample of the gather
-the unit emits one mark. Its leads are those that hit in any of the three
-samples, and its onset is the earliest onset among those hits. In the same
-sample every lead is disarmed. :math:`h` then counts down by one in every
-later sample, so no lead can arm until 48 samples after the first hit. A
-pacing pulse of up to 40 samples, including the second phase of a biphasic
-pulse, therefore gives one mark, whichever leads see it. While ``enable_i``
-stays high, consecutive marks are more than 48 accepted samples apart.
+The first hit on any lead opens a mark, starts a gather of three samples,
+the hit's own and the two after it, and sets :math:`h` to 48. The mark's
+leads are those that hit in any of the three samples, and its onset is the
+earliest onset among those hits. Below, :math:`n_0` is the number of the
+onset's sample in the run. A hit after the gather disarms its lead as usual
+and changes nothing in the mark. A lead that becomes disabled or unusable, or
+whose guard starts, after its hit stays in the mark.
 
-In a sample in which ``enable_i`` is low, every lead is disarmed and the
-gather and :math:`h` are cleared. At the start of a run the same state is
-cleared.
+While the mark is open, every sample in which any lead has a return sets
+:math:`h` to 48 again, whatever that lead's enables and guard are. In every
+other sample :math:`h` counts down by one while it is above zero. No lead can
+therefore arm until 48 samples after the first hit and after the last return
+inside the mark's span, which keeps the leads from arming on the recovery of
+a modulator after the second phase of a large biphasic pulse.
 
-``mark_valid_o`` is asserted in the cycle after the strobe of the third
-gather sample, with ``mark_o.tick`` and ``mark_o.phase`` set to the onset and
-``mark_o.leads`` to the leads of the mark. ``count_o`` is incremented in the
-same cycle.
+The mark becomes final in the first sample :math:`n`, at or after the third
+sample of its gather, for which
+
+.. math::
+
+   n - n_0 \ge W_{max} + 4
+
+where 4 is ``PacerSettleSamples``. Every register input, :math:`W_{max}`
+included, is taken from the sample being tested, so a write of ``PACER_WIDTH``
+while a mark is open moves its decision. While :math:`W_{max}` does not
+change, the decision is exactly sample :math:`n_0 + W_{max} + 4`, and it is
+never later than :math:`n_0 + 44`. The samples from :math:`n_0` to the final
+one form the mark's span.
+
+In the final sample every lead of the mark whose sample is railed
+(:math:`r_l[n] > 0`) is taken out of the mark, because a lead still at a rail
+when the last edge should have settled has come off and does not carry a
+pulse. This covers a lead that jumps from one rail to the other and stays
+there, whose jump would otherwise be taken as the trailing edge. If a lead is
+left, the unit emits the mark with the remaining leads and the onset found in
+the gather. If none is left, the mark is dropped without a strobe, a count or
+a window. In both cases the mark is closed, every lead is disarmed and
+:math:`h` goes on as above.
+
+A monophasic pulse that passes the width test, and a biphasic pulse whose two
+phases together last no longer than the longest width, have every edge within
+:math:`W_{max}` samples of the onset. The CIC spreads the last edge over at
+most four more samples (125 modulator bits), so every edge of the pulse lies
+inside the span before the mark becomes final, and no lead that it railed is
+still railed then. The hold covers the whole span, because the span ends at
+most 43 samples after the first hit. The second phase of a biphasic pulse
+cannot arm a lead, and one pulse gives one mark, whichever leads see it.
+
+While ``enable_i`` stays high, the onsets of consecutive marks are at least
+50 samples apart, and so are the marks themselves while :math:`W_{max}` does
+not change. A second pulse whose leading edge comes before the hold has
+ended gets no mark of its own. Its response is blanked only when the first
+window is long enough. A 0.5 ms pulse hits about 9 samples after its onset,
+so a second pulse 3 ms (48 samples) after it is not marked, and its response
+lies inside the first pulse's window when :math:`L \ge 15` (see Blanking
+windows). A second 2 ms pulse that starts just before the hold of a first
+2 ms pulse ends needs :math:`L \ge 19`. The reset length of 24 covers both. A second pulse 4 ms after the first gets its own mark.
+
+In a sample in which ``enable_i`` is low, every lead is disarmed, an open
+mark is dropped without a strobe or a count, and :math:`h` is cleared. This
+also holds for the sample in which the mark would have become final. A pulse
+whose mark is still open when the detector is disabled is therefore handled
+like a pulse after the disable, and gets no window. ``clear_i`` restarts the
+run in the decimator and in this unit alike. An accepted strobe needs
+``clear_i`` low, so a soft reset never meets a decision. The following table
+gives the state at the start of every run, whether after a reset, a soft
+reset or ``run_i`` low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value at the start of a run
+   * - previous sample :math:`c_l[-1]`
+     - 0, not railed
+   * - run length :math:`r_l`
+     - 0
+   * - guard :math:`g_l`
+     - 64
+   * - armed flag, polarity, age, onset
+     - 0
+   * - noise sums :math:`a_l`, :math:`b_l`
+     - 0
+   * - hold :math:`h`
+     - 0
+   * - open mark, gathered leads, onset and span
+     - none
+   * - ``mark_o``, ``blank_o``, ``count_o``, latest window
+     - zero after ``rst_ni`` and ``clear_i``, kept when ``run_i`` is low
+
+``mark_valid_o`` is asserted in the cycle after the strobe of the sample in
+which the mark becomes final, with ``mark_o.tick`` and ``mark_o.phase`` set to
+the onset and ``mark_o.leads`` to the leads of the mark. ``count_o`` is
+incremented in the same cycle.
 
 Blanking windows
 ----------------
@@ -269,38 +385,71 @@ a decimator tap above 1 % of the largest tap. The decimator's kernel from a
 CIC sample to a tick sample has 279 taps with its centre at tap 139, and taps
 53 to 225 are above 1 % of the largest (``PacerKernelReach`` of 86 taps on
 each side). A pulse can start up to three CIC samples before the sample that
-arms its lead (``PacerOnsetLead``). Tick :math:`\tau_0 + 2` reaches such a
-sample through tap 50 at most, and tick :math:`\tau_0 + 3` through tap 66 at
-the earliest phase, so the offset is 3 at every phase. The timing branch adds
-its 21-tap span (``TimingTaps - 1`` ticks) at the end. The window length must
-cover the rest of the pulse's response. A 2 ms pulse stays above the 1 %
-criterion in the decimator output up to :math:`\tau_0 + 17`, and the reset
-length of 24 ticks ends the energy window at :math:`\tau_0 + 26`. The
-window therefore covers the pulse in the decimator output and the short
-response of the high-pass and low-pass, but not the ringing of the mains
-notch, which decays with a time constant of about 64 ms, nor a recharge tail.
-A longer window costs the paced QRS complex that follows the pulse. In the
-records its upstroke reaches the decimator output about 26 ticks after the
-mark's tick. Note that a pulse without a complex after it can therefore leave
-enough slope energy after the window for the QRS detector to report a beat
-(see Known issues, Missed targets and weaknesses).
+arms its lead (``PacerOnsetLead``). A pulse that rails its lead is steep
+within 51 modulator bits of its start, even at a noise threshold of 5,000 LSB,
+so its onset keeps to this lead of 96 bits. Tick
+:math:`\tau_0 + 2` reaches such a sample through tap 50 at most, and tick
+:math:`\tau_0 + 3` through tap 66 at the earliest phase, so the offset is 3 at
+every phase. The timing branch adds its 21-tap span (``TimingTaps - 1`` ticks)
+at the end. The window length must cover the rest of the pulse's response. A 2
+ms pulse stays above the 1 % criterion in the decimator output up to
+:math:`\tau_0 + 17`. A mark's span ends in tick :math:`\tau_0 + 3` at the
+latest, so the response of every edge inside it also ends by
+:math:`\tau_0 + 17`. A window of 15 ticks or more therefore covers both phases
+of a biphasic pulse, and the reset length of 24 ticks ends the energy window
+at :math:`\tau_0 + 26`. The window covers the
+pulse in the decimator output and the short response of the high-pass and
+low-pass, but not the ringing of the mains notch, which decays with a time
+constant of about 64 ms, nor a recharge tail. A longer window costs the paced
+QRS complex that follows the pulse. In the records its upstroke reaches the
+decimator output about 26 ticks after the mark's tick. Note that a pulse
+without a complex after it can therefore leave enough slope energy after the
+window for the QRS detector to report a beat (see Known issues, Missed targets
+and weaknesses).
 
 Arrival of a window
 -------------------
 
-A mark is emitted at most :math:`\varphi_0 + W_{max} + 2 \le 57` samples
-after the first sample of its tick, and the first blanked tick is delivered by
-the decimator 63 samples plus 286 cycles after it. Since the decimator's
-samples are 512 cycles apart, ``blank_valid_o`` comes at least 3,357 cycles
-before ``sample_valid_o`` of the window's first tick, at least 3,425 cycles
-before that tick's ``timing_valid_o``, and further still before the tick bus
-delivers it. This is why the register clamps :math:`W_{max}` to 40.
+A window must reach the QRS detector before the detector takes the window's
+first tick :math:`f = \tau_0 + 3` from the tick bus, because energy blanking
+is never applied to a tick already taken. The mark becomes final
+:math:`W_{max} + 4` samples after its onset, so at most
+:math:`\varphi_0 + W_{max} + 4 \le 59` samples after the first sample of
+tick :math:`\tau_0`, and ``blank_valid_o`` follows one cycle after that
+sample's strobe. The newest CIC sample of tick :math:`f` is sample 63 of the
+same count. The decimator's FIR engine delivers ``sample_valid_o`` of tick
+:math:`f` 286 cycles after that sample's strobe and ``timing_valid_o`` 68
+cycles later, the conditioning engine adds 120 cycles and the signal quality
+unit one cycle before the tick bus strobe. With the CIC samples 512 cycles
+apart, ``blank_valid_o`` therefore comes at least
 
-A window can also come early. The first hit comes at least one sample after
-the onset and the mark two samples later, so ``blank_valid_o`` can precede
-the window's first tick by up to 60 samples and 286 cycles, almost four
-ticks. The merge margin of five ticks (``PacerMergeTicks``) covers this and
-leaves the QRS detector one tick to consume each delivered tick.
+.. math::
+
+   (63 - 59) \cdot 512 + 286 - 1 = 2{,}333
+
+cycles before ``sample_valid_o`` of tick :math:`f`, 2,401 cycles before its
+``timing_valid_o`` and 2,454 cycles before the tick bus delivers it. The worst
+case is an onset at phase 15 with :math:`W_{max}` at its clamp of 40. At the
+reset :math:`W_{max}` of 36 the margin is 4,381 cycles before
+``sample_valid_o``. This is why the register clamps :math:`W_{max}` to 40 and
+why the decision waits no longer than the settling of the last edge. A mark
+that became final 49 or more samples after an onset at phase 15 would come
+after the detector had taken tick :math:`f`.
+
+A window can also come early. A hit needs :math:`W_{max} \ge 1`, so a mark
+becomes final at least five samples after its onset, and ``blank_valid_o``
+can precede ``sample_valid_o`` of the window's first tick by up to
+:math:`16 \cdot (3 + 1) - 1 - 5 = 58` samples and 285 cycles, less than 59
+samples and almost four ticks. The merge margin (``PacerMergeTicks``) rounds
+the 59 samples up to whole ticks and adds one tick for the QRS detector to
+consume each delivered tick:
+
+.. math::
+
+   \left\lceil \frac{16 \cdot (3 + 1) - 4 - 1}{16} \right\rceil + 1 = 5
+
+where 16 is ``SamplesPerTick``, 3 is ``PacerBlankStart`` and 4 is
+``PacerSettleSamples``.
 
 Registers
 ---------
@@ -327,7 +476,7 @@ Registers
    * - ``PACER_WIDTH`` [15:8]
      - 8
      - 36
-     - longest pulse, used as at most 40
+     - longest pulse or railed run, used as at most 40
    * - ``PACER_BLANK``
      - 8
      - 24
@@ -351,6 +500,28 @@ tail. A pulse of 2 ms gives a hit at an age of 31 to 33 samples and a pulse of
 0.1 ms at an age of 2 or 3, because the CIC spreads each edge over three to
 four samples. The shortest width of 2 therefore costs no pulse and rejects the
 one-sample noise pairs.
+
+A pulse of more than about 72 mV on a lead rails it, unless it is too short
+for the CIC to reach the rail level (a 0.1 ms pulse rails from about 88 mV).
+From a baseline near zero, the first steep sample of its leading edge lies
+one to three samples before the first railed one, so it arms the lead and
+sets the onset as for a smaller pulse. The return then gives the hit at an
+age of 2 to 4 for a 0.1 ms pulse and 32 to 34 for a 2 ms pulse. With the
+longest width of 36, every railed run of up to 2.15 ms counts as a pulse and
+none of 2.35 ms or more does. Between the two it depends on the level and on
+the phase against the CIC samples. These figures are computed from the CIC
+response to a rectangular input without modulator noise. Set a smaller
+longest width to reject shorter rails.
+
+A biphasic pulse whose lead is still railed in the decision sample, which
+needs both phases together to last longer than the longest width, loses that
+lead from its mark, and the mark is dropped when no other lead hit. A lead
+that jumps from one rail to the other and stays there, as when an electrode
+lifts, gives no mark for the same reason. A pulse large enough to make the
+signal quality unit flag saturation on its lead (for example modulator runs
+longer than ``RUN_LIMIT``) takes that lead out of use while the flag holds,
+from about nine ticks after the pulse, so a second pulse in that time is found
+only on the other leads.
 
 The noise threshold :math:`N_l` follows the background. The modulator noise
 alone keeps it at about 2,000 to 2,500 LSB, close to :math:`T`, and a quiet
@@ -395,7 +566,8 @@ A pulse of 1.5 mV 20 ms after the end of a burst of up to 500 µV RMS is found,
 and after a burst of 1 mV RMS about one in 25 such pulses is missed.
 
 The unit gives no mark for QRS complexes, whose steepest slope stays below
-500 LSB per sample, or for a lead that steps to a rail and back. A steep
+500 LSB per sample, or for a lead that stays at a rail for longer than the
+longest width and comes back. A steep
 complex raises :math:`N_l` during its upstroke, up to about 5,600 LSB for the
 complexes of 2 to 5 mV with a sigma of 3 to 6 ms in ``pacer_qrs``, so a pulse
 of 1.5 mV that falls on such an upstroke can be missed.
@@ -445,8 +617,8 @@ which the unit accepts because it handles a sample in one cycle.
      - steps to 1.0, -1.0, 0.95 and 0.6 of full scale and back after 10 to 100 ms, and steps to within 0.4 of full scale that stay
      - pass, no mark
    * - ``pacer_controls``
-     - enable off, lead masks, usable flags, width limits at 0, 8, 10 and 200, window lengths 0 and 255, the largest threshold, a stop and a clear in the middle of a pulse, enable toggled in a gather
-     - pass, marks only where the settings allow
+     - enable off, lead masks, usable flags, width limits at 0, 8, 10 and 200, window lengths 0 and 255, the largest threshold, a stop and a clear in the middle of a pulse, enable toggled in a gather, a disable and a clear inside the span of a 100 mV pulse, a one-sample disable at 11 offsets around the decision, the longest width changed from 36 to 10 and from 10 to 40 inside a span, lead enable and usable dropped after the hit
+     - pass, 13 marks, marks only where the settings allow, one disable in the decision sample
    * - ``pacer_wideband_8k``
      - 12 bursts of 1.5 s on every lead with independent values every 0.125 ms, 100 µV RMS on every second burst and 50 to 100 µV on the others, sharp complexes beneath (54 lead-seconds)
      - pass, no mark
@@ -467,10 +639,34 @@ which the unit accepts because it handles a sample in one cycle.
      - pass, every pulse found, one false mark at the onset of every burst (16 at 48 lead onsets), within the onset rates above
    * - ``pacer_large_pulses``
      - 24 pulses of 40 to 140 mV, half on one lead only and half with copies of 0.2 to 0.5 of the amplitude on the other leads
-     - fail, 16 marks. The 8 pulses on one lead only from 74.8 mV up rail their lead and are missed (see Known issues)
+     - pass, 24 marks, none missed or false, the 8 pulses on one lead only that rail it included
    * - ``pacer_random``
      - 60 beats with RR intervals of 0.45 to 0.9 s, sharp (sigma 4 to 6 ms, 1 to 5 mV) or wide complexes, 25 paced with pulses of 0.1 to 2 ms and 1.5 to 10 mV, 29 bursts of 50 to 100 µV at either value spacing, 18 lead-off steps to ±1.0, 0.95, 0.6 and ±0.4 of full scale
      - pass, 25 marks, none missed or false
+   * - ``pacer_rail_pulses``
+     - 24 rails of 100 to 140 mV and 0.1 to 2 ms, both signs, on one lead or with copies on the others
+     - pass, every rail marked once
+   * - ``pacer_long_rails``
+     - rails of 2.4 and 2.5 ms and six 200 ms lead-offs at 1.0, -1.0 and 0.95 of full scale, each followed by a pulse 2 ms and one 8 ms after the return
+     - pass, no mark for a rail, the pulse inside the guard unmarked, the later one marked
+   * - ``pacer_biphasic``
+     - biphasic pulses of up to 1.1 + 1.1 ms and 0.3 + 1.9 ms, with the first or the second phase railed
+     - pass, one mark per pulse whose span holds both phases
+   * - ``pacer_pulse_pairs``
+     - second pulse 3 ms and 4 ms after the first
+     - pass, the second pulse marked only at 4 ms
+   * - ``pacer_width_change``
+     - longest width set to 4, 200, 20, 0 or 10 while a mark is open, and to 4 while a lead is armed
+     - pass, every decision at the sample the rule gives
+   * - ``pacer_rail_flip``
+     - 12 steps to one rail (137 mV for 1 ms or 100 mV for 1.5 ms) followed by a 200 ms lead-off at the other rail, in both sign orders, alone and with a 30 mV copy on another lead
+     - pass, no mark alone, a mark with the copy's lead only otherwise (6 marks, 6 dropped)
+   * - ``pacer_large_biphasic``
+     - biphasic pulses of 0.5 + 0.5, 1 + 1, 1 + 1.5 and 1 + 1.75 ms at 100 mV, each followed by a 5 mV pulse 2.5 or 4 ms after the return, and a second 2 ms pulse 4 or 4.5 ms after a railed 2 ms pulse at ``PACER_BLANK`` 19 and 24
+     - pass, 38 marks, 12 marks dropped for a railed lead, 12 hold reloads
 
 Every test is bit-exact against the model. The tests run with a random
-initial state and assertions on. The unit has not yet run at the top level.
+initial state and assertions on. The unit also runs at the top level in
+``top_pacer_corners`` and ``top_pacer_record`` and on the signal-path bench.
+The post-check prints for each test how many marks were dropped for a railed
+lead, how many hold reloads happened and how many disables met an open mark.

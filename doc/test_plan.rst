@@ -401,8 +401,8 @@ records of ``dv/lists/regress``, named in the last column.
      - ``decimator_saturation``, ``decimator_sine``, ``decimator_random``, ``decimator_stopband``, ``decimator_run_clear``, ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``decimator_timing_switch``
      - none
    * - Pacer detector
-     - pulse widths and sizes, noise and bursts, windows, lead-off, register controls
-     - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``
+     - pulse widths and sizes, railed pulses and rails, biphasic pulses and pulse pairs, noise and bursts, windows, lead-off, register controls
+     - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``, ``pacer_rail_pulses``, ``pacer_long_rails``, ``pacer_biphasic``, ``pacer_pulse_pairs``, ``pacer_width_change``, ``pacer_rail_flip``, ``pacer_large_biphasic``
      - none
    * - Conditioning engine
      - every setting against a double-precision model, commits, clear and reset, and the lead restore

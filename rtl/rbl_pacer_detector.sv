@@ -31,7 +31,10 @@ module rbl_pacer_detector
   localparam int unsigned GuardWidth = $clog2(PacerGuardSamples + 1);
   localparam int unsigned HoldWidth = $clog2(PacerHoldoffSamples + 1);
   localparam int unsigned AgeWidth = $clog2(PacerWidthMaxLimit + 2);
-  localparam int unsigned GatherWidth = $clog2(PacerGatherSamples);
+  localparam int unsigned GatherWidth = $clog2(PacerGatherSamples + 1);
+  localparam int unsigned RunLimit = PacerWidthMaxLimit + 1;
+  localparam int unsigned RunWidth = $clog2(RunLimit + 1);
+  localparam int unsigned SpanWidth = $clog2(PacerWidthMaxLimit + PacerSettleSamples + 1);
   localparam int unsigned WidthFieldWidth = 8;
   localparam int unsigned MagnitudeWidth = CicWidth - 2;
   localparam int unsigned ShortWidth = MagnitudeWidth + PacerNoiseShortShift;
@@ -47,6 +50,8 @@ module rbl_pacer_detector
   typedef logic [HoldWidth-1:0] hold_t;
   typedef logic [AgeWidth-1:0] age_t;
   typedef logic [GatherWidth-1:0] gather_t;
+  typedef logic [RunWidth-1:0] run_t;
+  typedef logic [SpanWidth-1:0] span_t;
   typedef logic [WidthFieldWidth-1:0] width_t;
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
   typedef logic [ShortWidth-1:0] short_sum_t;
@@ -75,6 +80,7 @@ module rbl_pacer_detector
 
   // Per lead state
   cic_value_t [NumLeads-1:0] previous_q;
+  run_t [NumLeads-1:0] run_q;
   guard_t [NumLeads-1:0] guard_q;
   logic [NumLeads-1:0] armed_q;
   logic [NumLeads-1:0] rising_q;
@@ -95,24 +101,35 @@ module rbl_pacer_detector
   logic [NumLeads-1:0] rises;
   logic [NumLeads-1:0] falls;
   logic [NumLeads-1:0] railed;
+  logic [NumLeads-1:0] inside_run;
+  logic [NumLeads-1:0] returned;
+  logic [NumLeads-1:0] long_run;
+  run_t [NumLeads-1:0] run_next;
   logic [NumLeads-1:0] in_use;
   logic [NumLeads-1:0] hit;
   logic [NumLeads-1:0] keep;
   logic [NumLeads-1:0] arm;
   age_t [NumLeads-1:0] age_next;
 
-  // Shared gather and hold state
+  // Shared mark and hold state
   hold_t hold_q;
-  logic gather_q;
+  logic open_q;
   gather_t gather_count_q;
   logic [NumLeads-1:0] gather_leads_q;
   stamp_t gather_onset_q;
-  logic gather_start;
+  span_t span_q;
+  logic mark_start;
+  logic gathering;
+  logic earlier_hit;
+  logic decide;
   logic emit;
   logic [NumLeads-1:0] mark_leads;
+  logic [NumLeads-1:0] final_leads;
   stamp_t mark_onset;
+  span_t mark_span;
   logic hit_seen;
   stamp_t hit_onset;
+  span_t hit_span;
 
   // Effective register values
   limit_t threshold;
@@ -164,6 +181,10 @@ module rbl_pacer_detector
   always_comb begin
     for (int lead = 0; lead < NumLeads; lead++) begin
       cic_value_t value;
+      logic high;
+      logic low;
+      logic previous_high;
+      logic previous_low;
       product_t short_product;
       product_t long_product;
       compare_t extended;
@@ -182,12 +203,30 @@ module rbl_pacer_detector
       if (short_limit[lead] > lead_threshold[lead]) lead_threshold[lead] = short_limit[lead];
       if (long_limit[lead] > lead_threshold[lead]) lead_threshold[lead] = long_limit[lead];
 
+      // Find railed runs and their returns
+      high = value >= RailHigh;
+      low = value <= RailLow;
+      previous_high = previous_q[lead] >= RailHigh;
+      previous_low = previous_q[lead] <= RailLow;
+      railed[lead] = high || low;
+      inside_run[lead] = (high && previous_high) || (low && previous_low);
+      returned[lead] = (previous_high || previous_low) && !inside_run[lead];
+      if (!railed[lead]) begin
+        run_next[lead] = '0;
+      end else if (!inside_run[lead]) begin
+        run_next[lead] = run_t'(1);
+      end else if (run_q[lead] == run_t'(RunLimit)) begin
+        run_next[lead] = run_q[lead];
+      end else begin
+        run_next[lead] = run_q[lead] + 1'b1;
+      end
+      long_run[lead] = railed[lead] && width_t'(run_next[lead]) > width_max;
+
+      // Test the slope, except between two samples at the same rail
       extended = compare_t'(difference[lead]);
-      rises[lead] = extended > compare_t'(lead_threshold[lead]);
-      falls[lead] = extended < -compare_t'(lead_threshold[lead]);
-      railed[lead] = (value >= RailHigh) || (value <= RailLow);
-      in_use[lead] = enable_i && lead_enable_i[lead] && usable_i[lead] && guard_q[lead] == '0
-                  && !railed[lead];
+      rises[lead] = extended > compare_t'(lead_threshold[lead]) && !inside_run[lead];
+      falls[lead] = extended < -compare_t'(lead_threshold[lead]) && !inside_run[lead];
+      in_use[lead] = enable_i && lead_enable_i[lead] && usable_i[lead] && guard_q[lead] == '0;
 
       // Pass over an early opposite slope, because the next sample of a trailing edge can still hit
       age_next[lead] = age_q[lead] + 1'b1;
@@ -199,8 +238,10 @@ module rbl_pacer_detector
                 && width_t'(age_next[lead]) <= width_max;
       arm[lead] = in_use[lead] && !armed_q[lead] && hold_q == '0 && (rises[lead] || falls[lead]);
 
-      // Leave out every sample past the threshold, so a pulse cannot raise it above its own second edge
-      noise_update[lead] = in_use[lead] && !(rises[lead] || falls[lead]);
+      // Leave out every sample past the threshold, so a pulse cannot raise it above its own second edge,
+      // and every railed sample and return, so a pulse that rails its lead leaves the sums alone
+      noise_update[lead] = in_use[lead] && !(rises[lead] || falls[lead]) && !railed[lead]
+                        && !(previous_high || previous_low);
       short_sum_next[lead] = short_sum_q[lead] + short_sum_t'(magnitude[lead])
                           - (short_sum_q[lead] >> PacerNoiseShortShift);
       long_sum_next[lead] = long_sum_q[lead] + long_sum_t'(magnitude[lead])
@@ -208,27 +249,38 @@ module rbl_pacer_detector
     end
   end
 
-  // Earliest onset among the leads that hit in this sample
+  // Earliest onset among the leads that hit in this sample, and its distance in samples
   always_comb begin
     hit_seen  = 1'b0;
     hit_onset = '0;
+    hit_span  = '0;
     for (int lead = 0; lead < NumLeads; lead++) begin
       if (hit[lead] && (!hit_seen || onset_q[lead] < hit_onset)) begin
         hit_onset = onset_q[lead];
+        hit_span  = span_t'(age_next[lead]);
       end
       hit_seen = hit_seen | hit[lead];
     end
   end
 
   // Gather the leads of one pulse over three samples
-  assign gather_start = enable_i && !gather_q && hit_seen;
-  assign emit = enable_i && gather_q && gather_count_q == gather_t'(PacerGatherSamples - 1);
-  assign mark_leads = gather_leads_q | hit;
-  assign mark_onset = (hit_seen && hit_onset < gather_onset_q) ? hit_onset : gather_onset_q;
+  assign mark_start = enable_i && !open_q && hit_seen;
+  assign gathering = open_q && gather_count_q < gather_t'(PacerGatherSamples);
+  assign earlier_hit = gathering && hit_seen && hit_onset < gather_onset_q;
+  assign mark_leads = gathering ? (gather_leads_q | hit) : gather_leads_q;
+  assign mark_onset = earlier_hit ? hit_onset : gather_onset_q;
+  assign mark_span = earlier_hit ? hit_span : span_q + 1'b1;
+
+  // Decide once the last edge has settled, and drop leads still at a rail, because they came off
+  assign decide = enable_i && open_q && gather_count_q >= gather_t'(PacerGatherSamples - 1)
+               && width_t'(mark_span) >= width_max + width_t'(PacerSettleSamples);
+  assign final_leads = mark_leads & ~railed;
+  assign emit = decide && final_leads != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       previous_q <= '0;
+      run_q <= '0;
       guard_q <= {NumLeads{guard_t'(PacerGuardSamples)}};
       armed_q <= '0;
       rising_q <= '0;
@@ -237,12 +289,14 @@ module rbl_pacer_detector
       short_sum_q <= '0;
       long_sum_q <= '0;
       hold_q <= '0;
-      gather_q <= 1'b0;
+      open_q <= 1'b0;
       gather_count_q <= '0;
       gather_leads_q <= '0;
       gather_onset_q <= '0;
+      span_q <= '0;
     end else if (!running) begin
       previous_q <= '0;
+      run_q <= '0;
       guard_q <= {NumLeads{guard_t'(PacerGuardSamples)}};
       armed_q <= '0;
       rising_q <= '0;
@@ -251,16 +305,18 @@ module rbl_pacer_detector
       short_sum_q <= '0;
       long_sum_q <= '0;
       hold_q <= '0;
-      gather_q <= 1'b0;
+      open_q <= 1'b0;
       gather_count_q <= '0;
       gather_leads_q <= '0;
       gather_onset_q <= '0;
+      span_q <= '0;
     end else if (accept) begin
       for (int lead = 0; lead < NumLeads; lead++) begin
         previous_q[lead] <= cic_value_t'(cic_i.value[lead]);
+        run_q[lead] <= run_next[lead];
 
-        // Keep a lead out of use near a rail
-        if (railed[lead]) begin
+        // Keep a lead out of use after a rail longer than a pulse
+        if (long_run[lead]) begin
           guard_q[lead] <= guard_t'(PacerGuardSamples);
         end else if (guard_q[lead] != '0) begin
           guard_q[lead] <= guard_q[lead] - 1'b1;
@@ -277,33 +333,39 @@ module rbl_pacer_detector
 
         if (noise_update[lead]) begin
           short_sum_q[lead] <= short_sum_next[lead];
-          long_sum_q[lead] <= long_sum_next[lead];
+          long_sum_q[lead]  <= long_sum_next[lead];
         end
       end
-      armed_q <= (enable_i && !emit) ? (keep | arm) : '0;
+      armed_q <= (enable_i && !decide) ? (keep | arm) : '0;
 
-      // Hold off arming after the first hit of a pulse
+      // Hold off arming after the first hit of a pulse and after each return while its mark is open
       if (!enable_i) begin
         hold_q <= '0;
-      end else if (gather_start) begin
+      end else if (mark_start || (open_q && returned != '0)) begin
         hold_q <= hold_t'(PacerHoldoffSamples);
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end
 
-      if (!enable_i || emit) begin
-        gather_q <= 1'b0;
+      // Open a mark, gather its leads, then count its span
+      if (!enable_i || decide) begin
+        open_q <= 1'b0;
         gather_count_q <= '0;
         gather_leads_q <= '0;
-      end else if (gather_start) begin
-        gather_q <= 1'b1;
+        span_q <= '0;
+      end else if (mark_start) begin
+        open_q <= 1'b1;
         gather_count_q <= gather_t'(1);
         gather_leads_q <= hit;
         gather_onset_q <= hit_onset;
-      end else if (gather_q) begin
-        gather_count_q <= gather_count_q + 1'b1;
+        span_q <= hit_span;
+      end else if (open_q) begin
+        if (gathering) begin
+          gather_count_q <= gather_count_q + 1'b1;
+        end
         gather_leads_q <= mark_leads;
         gather_onset_q <= mark_onset;
+        span_q <= mark_span;
       end
     end
   end
@@ -339,7 +401,7 @@ module rbl_pacer_detector
     end else begin
       mark_valid_q <= accept && emit;
       if (accept && emit) begin
-        mark_q <= '{tick: mark_onset.tick, phase: mark_onset.phase, leads: mark_leads};
+        mark_q <= '{tick: mark_onset.tick, phase: mark_onset.phase, leads: final_leads};
         count_q <= count_q + 1'b1;
         window_valid_q <= 1'b1;
         energy_first_q <= energy_first;
@@ -360,30 +422,33 @@ module rbl_pacer_detector
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam int unsigned SpacingWidth = $clog2(PacerHoldoffSamples + 1);
+  localparam int unsigned SpacingLimit = PacerWidthMaxLimit + PacerHoldoffSamples + 1;
+  localparam int unsigned SpacingWidth = $clog2(SpacingLimit + 1);
   logic [SpacingWidth-1:0] spacing_q;
-  logic marked_q;
+  logic started_q;
 
-  // Count accepted samples since the last mark, saturating at the hold-off.
-  // A sample with the detector disabled lifts the rule, because it clears the hold-off.
+  // Count accepted samples since the last first hit, saturating past the longest age plus the
+  // hold-off. A run start or a sample with the detector disabled lifts the rule, because it clears
+  // the hold-off.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spacing_q <= '0;
-      marked_q  <= 1'b0;
-    end else if (clear_i || (accept && !enable_i)) begin
+      started_q <= 1'b0;
+    end else if (!running || (accept && !enable_i)) begin
       spacing_q <= '0;
-      marked_q  <= 1'b0;
-    end else if (accept && emit) begin
-      spacing_q <= '0;
-      marked_q  <= 1'b1;
-    end else if (accept && spacing_q != SpacingWidth'(PacerHoldoffSamples)) begin
+      started_q <= 1'b0;
+    end else if (accept && mark_start) begin
+      spacing_q <= SpacingWidth'(1);
+      started_q <= 1'b1;
+    end else if (accept && spacing_q != SpacingWidth'(SpacingLimit)) begin
       spacing_q <= spacing_q + 1'b1;
     end
   end
 
   a_mark_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept && emit && marked_q |-> spacing_q == SpacingWidth'(PacerHoldoffSamples));
+    accept && mark_start && started_q
+      |-> spacing_q >= SpacingWidth'(hit_span) + SpacingWidth'(PacerHoldoffSamples + 1));
 
   a_mark_has_leads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_q |-> mark_q.leads != '0);
@@ -409,27 +474,51 @@ module rbl_pacer_detector
 
   a_gather_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gather_q |-> gather_count_q < gather_t'(PacerGatherSamples));
+    !open_q |-> gather_count_q == '0 && span_q == '0);
 
-  // Noise threshold checks per lead
+  a_decision_lag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_q |-> span_q < span_t'(PacerWidthMaxLimit + PacerSettleSamples));
+
+  a_decision_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && decide |-> width_t'(mark_span) >= width_max + width_t'(PacerSettleSamples)
+      && mark_span <= span_t'(PacerWidthMaxLimit + PacerSettleSamples));
+
+  // Slope, rail and noise checks per lead
   for (genvar lead = 0; lead < NumLeads; lead++) begin : g_noise_check
     a_threshold_floor :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_threshold[lead] >= threshold);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lead_threshold[lead] >= threshold);
 
     a_magnitude_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && in_use[lead] |-> difference[lead] < difference_t'(1 << MagnitudeWidth)
+      accept && noise_update[lead] |-> difference[lead] < difference_t'(1 << MagnitudeWidth)
         && difference[lead] > -difference_t'(1 << MagnitudeWidth));
 
     a_noise_steep_sample :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && (rises[lead] || falls[lead])
-        |=> $stable(short_sum_q[lead]) && $stable(long_sum_q[lead]));
+      accept && (rises[lead] || falls[lead]) |=> $stable(
+        {short_sum_q[lead], long_sum_q[lead]}
+    ));
+
+    a_no_slope_inside_run :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && inside_run[lead] |-> !hit[lead] && !arm[lead]);
+
+    a_run_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) run_q[lead] <= run_t'(RunLimit));
+
+    a_guard_after_long_run :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && long_run[lead] |=> guard_q[lead] == guard_t'(PacerGuardSamples));
+
+    a_railed_lead_not_marked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && emit |-> !(final_leads[lead] && railed[lead]));
   end
 
   a_hold_covers_gather :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gather_q && enable_i |-> hold_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && enable_i |-> hold_q != '0);
 `endif
 
 endmodule

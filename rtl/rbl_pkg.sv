@@ -18,17 +18,17 @@ package rbl_pkg;
   } rbl_cfg_t;
 
   localparam rbl_cfg_t DefaultCfg = '{
-    Leads: 3,
-    WindowTicks: 256,
-    HistoryDepth: 4096,
-    Slots: 3,
-    MaxTrees: 64,
-    LaneNodes: 2112,
-    MaxFeatures: 64,
-    BeatFifoDepth: 4,
-    EventFifoDepth: 4,
-    WriteBursts: 4,
-    ReadBursts: 2
+      Leads: 3,
+      WindowTicks: 256,
+      HistoryDepth: 4096,
+      Slots: 3,
+      MaxTrees: 64,
+      LaneNodes: 2112,
+      MaxFeatures: 64,
+      BeatFifoDepth: 4,
+      EventFifoDepth: 4,
+      WriteBursts: 4,
+      ReadBursts: 2
   };
 
   // Fixed widths
@@ -84,16 +84,18 @@ package rbl_pkg;
   localparam int unsigned PacerGatherSamples = 3;
   localparam int unsigned PacerHoldoffSamples = 48;
   localparam int unsigned PacerWidthMaxLimit = 40;
+  localparam int unsigned PacerSettleSamples = 4;
 
   // Pacer noise threshold, a multiple of the mean |difference| over a short and a long span
   localparam int unsigned PacerNoiseShortShift = 5;
   localparam int unsigned PacerNoiseLongShift = 7;
   localparam int unsigned PacerNoiseMultiple = 7;
 
-  // A window can arrive up to 60 samples before its first tick, while the latest window's last
-  // ticks are still on their way, so windows merge across gaps shorter than this plus one tick
+  // A mark is final at least PacerSettleSamples + 1 samples after its onset, so its window can
+  // arrive up to 58 samples and 285 cycles before its first tick, while the latest window's last
+  // ticks are still on their way. Windows merge across gaps shorter than this plus one tick.
   localparam int unsigned PacerMergeTicks =
-      (SamplesPerTick * (PacerBlankStart + 1) - PacerGatherSamples + SamplesPerTick - 1)
+      (SamplesPerTick * (PacerBlankStart + 1) - PacerSettleSamples - 1 + SamplesPerTick - 1)
       / SamplesPerTick + 1;
 
   // Pacer detector register reset values
@@ -173,9 +175,7 @@ package rbl_pkg;
   } dec_sample_t;
 
   // Decimator 16 kHz CIC output
-  typedef struct packed {
-    logic signed [NumLeads-1:0][CicWidth-1:0] value;
-  } cic_sample_t;
+  typedef struct packed {logic signed [NumLeads-1:0][CicWidth-1:0] value;} cic_sample_t;
 
   // Conditioning engine to signal quality, one per tick
   typedef struct packed {
@@ -229,8 +229,8 @@ package rbl_pkg;
   // Beat tracker to tree engine
   typedef struct packed {
     slot_t slot;
-    logic bank;
-    logic model_valid;
+    logic  bank;
+    logic  model_valid;
   } alloc_t;
 
   typedef struct packed {
@@ -528,13 +528,13 @@ package rbl_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
+    logic   aw_ready;
+    logic   w_ready;
     axi_b_t b;
-    logic b_valid;
-    logic ar_ready;
+    logic   b_valid;
+    logic   ar_ready;
     axi_r_t r;
-    logic r_valid;
+    logic   r_valid;
   } axi_rsp_t;
 
 endpackage

@@ -4,8 +4,10 @@ class rbl_pacer_model;
 
   localparam int unsigned GuardSamples = 64;
   localparam int unsigned HoldSamples = 48;
+  localparam int unsigned SettleSamples = 4;
   localparam int unsigned GatherSamples = 3;
   localparam int unsigned WidthLimit = 40;
+  localparam int unsigned RunLimit = WidthLimit + 1;
   localparam int unsigned BlankStart = 3;
   localparam int unsigned TimingSpan = 20;
   localparam int unsigned NoiseMultiple = 7;
@@ -18,6 +20,7 @@ class rbl_pacer_model;
   typedef struct {
     tick_t tick;
     int unsigned phase;
+    longint unsigned number;
   } stamp_t;
 
   // Registers
@@ -33,6 +36,8 @@ class rbl_pacer_model;
   longint unsigned short_sum[NumLeads];
   longint unsigned long_sum[NumLeads];
   int unsigned guard[NumLeads];
+  int rail_sign[NumLeads];
+  int unsigned run_length[NumLeads];
   bit armed[NumLeads];
   bit rising[NumLeads];
   int unsigned age[NumLeads];
@@ -41,6 +46,7 @@ class rbl_pacer_model;
   // Shared state
   longint unsigned sample_count;
   int unsigned hold;
+  bit mark_open;
   int unsigned gather;
   logic [NumLeads-1:0] gather_leads;
   stamp_t gather_onset;
@@ -75,6 +81,8 @@ class rbl_pacer_model;
       short_sum[lead] = 0;
       long_sum[lead] = 0;
       guard[lead] = GuardSamples;
+      rail_sign[lead] = 0;
+      run_length[lead] = 0;
       armed[lead] = 1'b0;
       rising[lead] = 1'b0;
       age[lead] = 0;
@@ -86,13 +94,10 @@ class rbl_pacer_model;
 
   function void clear_gather();
     hold = 0;
+    mark_open = 1'b0;
     gather = 0;
     gather_leads = '0;
     gather_onset = '{default: 0};
-  endfunction
-
-  static function bit earlier(stamp_t a, stamp_t b);
-    return (a.tick < b.tick) || (a.tick == b.tick && a.phase < b.phase);
   endfunction
 
   // Take one accepted CIC strobe, returns 1 when it emits a mark
@@ -102,11 +107,14 @@ class rbl_pacer_model;
     longint threshold = longint'(slope_threshold);
     bit hold_clear = (hold == 0);
     logic [NumLeads-1:0] hits = '0;
+    logic [NumLeads-1:0] railed = '0;
+    logic [NumLeads-1:0] returns = '0;
     stamp_t stamp;
     bit emitted = 1'b0;
 
     stamp.tick = timebase;
     stamp.phase = sample_count % 16;
+    stamp.number = sample_count;
 
     foreach (previous[lead]) begin
       longint difference = value[lead] - previous[lead];
@@ -114,18 +122,32 @@ class rbl_pacer_model;
       longint long_threshold = longint'((NoiseMultiple * long_sum[lead]) >> LongShift);
       longint noise_threshold = (short_threshold > long_threshold) ? short_threshold : long_threshold;
       longint lead_threshold = (noise_threshold > threshold) ? noise_threshold : threshold;
-      bit rises = difference > lead_threshold;
-      bit falls = difference < -lead_threshold;
-      bit railed = (value[lead] >= RailLevel) || (value[lead] <= -RailLevel);
+      int sign = (value[lead] >= RailLevel) ? 1 : ((value[lead] <= -RailLevel) ? -1 : 0);
+      bit inside_run = (sign != 0) && (sign == rail_sign[lead]);
+      bit near_rail = (sign != 0) || (rail_sign[lead] != 0);
+      bit rises = !inside_run && (difference > lead_threshold);
+      bit falls = !inside_run && (difference < -lead_threshold);
       int unsigned guard_read = guard[lead];
       bit in_use;
 
-      previous[lead] = value[lead];
-      guard[lead] = railed ? GuardSamples : (guard[lead] > 0 ? guard[lead] - 1 : 0);
-      in_use = enable && lead_enable[lead] && usable[lead] && guard_read == 0 && !railed;
+      // Note the rail and any return from a run, whatever the enables
+      railed[lead] = (sign != 0);
+      returns[lead] = (rail_sign[lead] != 0) && (sign != rail_sign[lead]);
 
-      // Update the noise sums on every quiet sample of a lead in use
-      if (in_use && !rises && !falls) begin
+      // Count the railed run, saturating one past the longest width
+      if (sign == 0) run_length[lead] = 0;
+      else if (!inside_run) run_length[lead] = 1;
+      else if (run_length[lead] < RunLimit) run_length[lead]++;
+      rail_sign[lead] = sign;
+      previous[lead] = value[lead];
+
+      // Read the guard, then restart it while a run outlasts the longest width
+      if (sign != 0 && run_length[lead] > high) guard[lead] = GuardSamples;
+      else if (guard[lead] > 0) guard[lead]--;
+      in_use = enable && lead_enable[lead] && usable[lead] && guard_read == 0;
+
+      // Update the noise sums on quiet samples of a lead in use, away from a rail
+      if (in_use && !near_rail && !rises && !falls) begin
         longint unsigned magnitude = longint'(difference < 0 ? -difference : difference);
         short_sum[lead] += magnitude - (short_sum[lead] >> ShortShift);
         long_sum[lead] += magnitude - (long_sum[lead] >> LongShift);
@@ -155,33 +177,47 @@ class rbl_pacer_model;
       end
     end
 
-    // Gather the hits of three samples into one mark
+    // Drop an open mark while the detector is off
     if (!enable) begin
       clear_gather();
-    end else begin
-      if (gather == 0 && hits != '0) begin
-        gather = 1;
-        hold = HoldSamples;
-      end else if (gather != 0) begin
-        gather++;
-        if (hold > 0) hold--;
-      end else if (hold > 0) begin
-        hold--;
-      end
+      sample_count++;
+      return 1'b0;
+    end
 
+    // Open a mark on the first hit, reload the hold on a return inside its span
+    if (!mark_open && hits != '0) begin
+      mark_open = 1'b1;
+      gather = 1;
+      gather_leads = '0;
+      hold = HoldSamples;
+    end else begin
+      if (mark_open && gather <= GatherSamples) gather++;
+      if (mark_open && returns != '0) hold = HoldSamples;
+      else if (hold > 0) hold--;
+    end
+
+    // Gather the hits of three samples, earliest onset first
+    if (mark_open && gather <= GatherSamples) begin
       foreach (hits[lead])
         if (hits[lead]) begin
-          if (gather_leads == '0 || earlier(onset[lead], gather_onset)) gather_onset = onset[lead];
+          if (gather_leads == '0 || onset[lead].number < gather_onset.number) gather_onset = onset[lead];
           gather_leads[lead] = 1'b1;
         end
+    end
 
-      if (gather == GatherSamples) begin
+    // Decide the mark once the longest width and the settling have passed its onset
+    if (mark_open && gather >= GatherSamples &&
+        sample_count - gather_onset.number >= high + SettleSamples) begin
+      // Take out the leads still railed, and drop the mark if none is left
+      gather_leads &= ~railed;
+      if (gather_leads != '0) begin
         emit();
         emitted = 1'b1;
-        foreach (armed[lead]) armed[lead] = 1'b0;
-        gather = 0;
-        gather_leads = '0;
       end
+      foreach (armed[lead]) armed[lead] = 1'b0;
+      mark_open = 1'b0;
+      gather = 0;
+      gather_leads = '0;
     end
 
     sample_count++;

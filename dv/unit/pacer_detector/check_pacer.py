@@ -11,7 +11,9 @@ RAIL = 1 << 19
 GUARD = 64
 HOLD = 48
 GATHER = 3
+SETTLE = 4
 WIDTH_LIMIT = 40
+RUN_LIMIT = WIDTH_LIMIT + 1
 BLANK_START = 3
 TIMING_EXTRA = 20
 MERGE = 5
@@ -46,19 +48,29 @@ class Model:
     def __init__(self):
         self.count = 0
         self.window = None
+        self.decisions = []
+        self.drops = []
+        self.reloads = 0
+        self.disabled = []
         self.restart()
 
     def restart(self):
-        self.phase = 0
+        self.number = 0
         self.previous = [0] * LEADS
         self.short_sum = [0] * LEADS
         self.long_sum = [0] * LEADS
         self.guard = [GUARD] * LEADS
+        self.rail_sign = [0] * LEADS
+        self.run_length = [0] * LEADS
         self.armed = [False] * LEADS
         self.rising = [False] * LEADS
         self.age = [0] * LEADS
-        self.onset = [(0, 0)] * LEADS
+        self.onset = [(0, 0, 0)] * LEADS
+        self.drop_mark()
+
+    def drop_mark(self):
         self.hold = 0
+        self.mark_open = False
         self.gather = 0
         self.gather_leads = 0
         self.gather_onset = None
@@ -68,15 +80,22 @@ class Model:
         self.window = None
         self.restart()
 
+    @property
+    def phase(self):
+        return self.number % SAMPLES_PER_TICK
+
     def sample(self, tick, values, usable, lead_enable, enable, threshold, width_min, width_max,
                blank_length):
         """Process one sample; return (mark, window) or None."""
-        stamp = (tick, self.phase)
-        self.phase = (self.phase + 1) % SAMPLES_PER_TICK
+        number = self.number
+        stamp = (tick, self.phase, number)
+        self.number += 1
         w_min = max(1, width_min)
         w_max = min(WIDTH_LIMIT, width_max)
 
         hits = []
+        railed = 0
+        returns = 0
         armed = list(self.armed)
         for lead in range(LEADS):
             value = values[lead]
@@ -87,19 +106,36 @@ class Model:
             noise_threshold = max((NOISE_MULTIPLE * short_sum) >> SHORT_SHIFT,
                                   (NOISE_MULTIPLE * long_sum) >> LONG_SHIFT)
             lead_threshold = max(threshold, noise_threshold)
-            rises = difference > lead_threshold
-            falls = difference < -lead_threshold
-            railed = value >= RAIL or value <= -RAIL
+
+            # Classify the rail, and test no slope inside a railed run
+            sign = 1 if value >= RAIL else (-1 if value <= -RAIL else 0)
+            inside_run = sign != 0 and sign == self.rail_sign[lead]
+            near_rail = sign != 0 or self.rail_sign[lead] != 0
+            rises = not inside_run and difference > lead_threshold
+            falls = not inside_run and difference < -lead_threshold
+            if sign != 0:
+                railed |= 1 << lead
+            if self.rail_sign[lead] != 0 and sign != self.rail_sign[lead]:
+                returns |= 1 << lead
+            if sign == 0:
+                self.run_length[lead] = 0
+            elif not inside_run:
+                self.run_length[lead] = 1
+            else:
+                self.run_length[lead] = min(RUN_LIMIT, self.run_length[lead] + 1)
+            self.rail_sign[lead] = sign
+
+            # Read the guard, then restart it while a run outlasts the longest width
             guard_was = self.guard[lead]
-            if railed:
+            if sign != 0 and self.run_length[lead] > w_max:
                 self.guard[lead] = GUARD
             elif self.guard[lead] > 0:
                 self.guard[lead] -= 1
             in_use = (enable and (lead_enable >> lead) & 1 and (usable >> lead) & 1
-                      and guard_was == 0 and not railed)
+                      and guard_was == 0)
 
-            # Update the noise sums on every quiet sample of a lead in use
-            if in_use and not (rises or falls):
+            # Update the noise sums on quiet samples of a lead in use, away from a rail
+            if in_use and not near_rail and not (rises or falls):
                 short_sum += abs(difference) - (short_sum >> SHORT_SHIFT)
                 long_sum += abs(difference) - (long_sum >> LONG_SHIFT)
                 if short_sum >= 1 << SHORT_WIDTH or long_sum >= 1 << LONG_WIDTH:
@@ -127,53 +163,71 @@ class Model:
                 self.onset[lead] = stamp
         self.armed = armed
 
-        result = None
+        # Drop an open mark while the detector is off, also in its decision sample
         if not enable:
+            if self.mark_open:
+                final = (self.gather + 1 >= GATHER
+                         and number - self.gather_onset[2] >= w_max + SETTLE)
+                self.disabled.append((self.gather_onset[2], number, final))
             self.armed = [False] * LEADS
-            self.hold = 0
-            self.gather = 0
-            self.gather_leads = 0
+            self.drop_mark()
             return None
 
-        started = False
-        if self.gather == 0 and hits:
-            started = True
+        # Open a mark on the first hit, reload the hold on a return inside its span
+        if not self.mark_open and hits:
+            self.mark_open = True
             self.gather = 1
-            self.gather_leads = sum(1 << lead for lead in hits)
-            self.gather_onset = min(self.onset[lead] for lead in hits)
-        elif self.gather:
-            self.gather += 1
-            self.gather_leads |= sum(1 << lead for lead in hits)
-            for lead in hits:
-                self.gather_onset = min(self.gather_onset, self.onset[lead])
-
-        if started:
-            self.hold = HOLD
-        elif self.hold > 0:
-            self.hold -= 1
-
-        if self.gather == GATHER:
-            onset_tick, onset_phase = self.gather_onset
-            length = max(1, blank_length)
-            first = (onset_tick + BLANK_START) & MASK48
-            last = (first + length - 1) & MASK48
-            energy_first = first
-            timing_first = first
-            if self.window is not None:
-                previous_energy, previous_timing, previous_last = self.window
-                if first <= previous_last + MERGE:
-                    energy_first = previous_energy
-                    last = max(previous_last, last)
-                if first <= previous_last + TIMING_EXTRA + MERGE:
-                    timing_first = previous_timing
-            self.window = (energy_first, timing_first, last)
-            self.count = (self.count + 1) & MASK32
-            result = ((onset_tick, onset_phase, self.gather_leads, self.count),
-                      (energy_first, last, timing_first, (last + TIMING_EXTRA) & MASK48))
-            self.armed = [False] * LEADS
-            self.gather = 0
             self.gather_leads = 0
-        return result
+            self.gather_onset = None
+            self.hold = HOLD
+        else:
+            if self.mark_open and self.gather <= GATHER:
+                self.gather += 1
+            if self.mark_open and returns:
+                self.hold = HOLD
+                self.reloads += 1
+            elif self.hold > 0:
+                self.hold -= 1
+
+        # Gather the hits of three samples, earliest onset first
+        if self.mark_open and self.gather <= GATHER:
+            for lead in hits:
+                self.gather_leads |= 1 << lead
+                if self.gather_onset is None or self.onset[lead][2] < self.gather_onset[2]:
+                    self.gather_onset = self.onset[lead]
+
+        # Decide the mark once the longest width and the settling have passed its onset
+        if not (self.mark_open and self.gather >= GATHER
+                and number - self.gather_onset[2] >= w_max + SETTLE):
+            return None
+
+        # Take out the leads still railed, and drop the mark if none is left
+        leads = self.gather_leads & ~railed
+        self.armed = [False] * LEADS
+        self.mark_open = False
+        self.gather = 0
+        self.gather_leads = 0
+        if not leads:
+            self.drops.append((self.gather_onset[2], number))
+            return None
+        onset_tick, onset_phase, onset_number = self.gather_onset
+        length = max(1, blank_length)
+        first = (onset_tick + BLANK_START) & MASK48
+        last = (first + length - 1) & MASK48
+        energy_first = first
+        timing_first = first
+        if self.window is not None:
+            previous_energy, previous_timing, previous_last = self.window
+            if first <= previous_last + MERGE:
+                energy_first = previous_energy
+                last = max(previous_last, last)
+            if first <= previous_last + TIMING_EXTRA + MERGE:
+                timing_first = previous_timing
+        self.window = (energy_first, timing_first, last)
+        self.count = (self.count + 1) & MASK32
+        self.decisions.append((onset_number, number))
+        return ((onset_tick, onset_phase, leads, self.count),
+                (energy_first, last, timing_first, (last + TIMING_EXTRA) & MASK48))
 
 
 def parse(path):
@@ -204,25 +258,45 @@ def main():
     expected_marks = []
     expected_windows = []
     stamp_to_sample = {}
+    cycle_to_sample = {}
     samples = 0
+    previous_onset = None
     for tag, field in entries:
         if tag == "R":
             model.restart()
+            previous_onset = None
         elif tag == "C":
             model.clear()
+            previous_onset = None
         elif tag == "S":
             values = [int(v) for v in field]
             cycle, number, tick = values[0], values[1], values[2]
             stamp_to_sample[(tick, model.phase)] = number
+            cycle_to_sample[cycle] = number
             result = model.sample(tick, values[3:6], *values[6:13])
             samples += 1
+            if not values[8]:
+                previous_onset = None
             if result:
                 expected_marks.append((cycle + 1,) + result[0])
                 expected_windows.append((cycle + 1,) + result[1])
+                onset_number, decision_number = model.decisions[-1]
+                onset = number - (decision_number - onset_number)
+
+                # Check the model against the spacing of marks that the page promises
+                if previous_onset is not None and onset - previous_onset < HOLD + 2:
+                    print(f"model marks onsets at samples {previous_onset} and {onset}, "
+                          f"closer than {HOLD + 2}")
+                    errors += 1
+                previous_onset = onset
 
     got_marks = [tuple(int(v) for v in field) for tag, field in entries if tag == "K"]
     got_windows = [tuple(int(v) for v in field) for tag, field in entries if tag == "W"]
     print(f"{samples} samples, model {len(expected_marks)} marks, design {len(got_marks)} marks")
+    print(f"model dropped {len(model.drops)} marks whose leads were all railed, reloaded the hold "
+          f"{model.reloads} times")
+    print(f"model dropped {len(model.disabled)} open marks on a disable, "
+          f"{sum(final for _, _, final in model.disabled)} of them in the decision sample")
     if len(got_marks) != len(expected_marks) or len(got_windows) != len(expected_windows):
         print(f"design gave {len(got_marks)} marks and {len(got_windows)} windows, model "
               f"{len(expected_marks)} and {len(expected_windows)}")
@@ -263,7 +337,8 @@ def main():
     false_marks = 0
     false_in_bursts = 0
     onset_marks = {}
-    for mark in got_marks:
+    late_edges = 0
+    for index, mark in enumerate(got_marks):
         onset = stamp_to_sample.get((mark[1], mark[2]))
         owner = None
         if onset is not None:
@@ -285,6 +360,18 @@ def main():
                 onset_marks[level] = onset_marks.get(level, 0) + 1
         else:
             owner[4] += 1
+
+            # Every edge of a pulse that starts in the span must have settled by the decision
+            decision = cycle_to_sample.get(mark[0] - 1)
+            if decision is None:
+                print(f"mark at cycle {mark[0]} follows no accepted strobe")
+                late_edges += 1
+            else:
+                for start, stop, width, _, _ in pulses:
+                    if owner[0] <= start <= decision and stop + SETTLE - 1 > decision:
+                        print(f"mark of the pulse at sample {owner[0]} decided at sample "
+                              f"{decision}, before the edge at sample {stop} settled")
+                        late_edges += 1
     def inside_level(sample):
         levels = [round(rms) for _, start, stop, rms, _ in bursts if start <= sample < stop]
         return max(levels) if levels else None
@@ -317,7 +404,9 @@ def main():
               f"false marks in them, {inside} pulses inside them")
     print(f"{name}: {required} pulses to find, {missed} missed, {doubled} marked twice, "
           f"{unwanted} marked against the settings, {false_marks} false marks")
-    errors += missed + doubled + unwanted + false_marks
+    if late_edges:
+        print(f"{late_edges} pulse edges outside the span of their mark")
+    errors += missed + doubled + unwanted + false_marks + late_edges
 
     # Excuse misses inside bursts up to the allowed rate for the level
     for level, count in sorted(inside_pulses.items()):

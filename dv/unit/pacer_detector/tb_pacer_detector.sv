@@ -297,6 +297,10 @@ module tb_pacer_detector;
     end
   endtask
 
+  task automatic run_strobes(int count);
+    repeat (count) drive_sample();
+  endtask
+
   // Stop the run for a few strobes, then start a new one
   task automatic restart_run(bit with_clear);
     if (with_clear) begin
@@ -335,6 +339,26 @@ module tb_pacer_detector;
               longint'((start + width) * 16_000.0), width * 1.0e6, amplitude_mv * projection[0],
               amplitude_mv * projection[1], amplitude_mv * projection[2], tail_ratio, expected);
   endtask
+
+  // Two phases of opposite sign, of which only the first may be marked
+  task automatic add_biphasic(real start, real first_width, real second_width, real first_mv,
+                              real second_mv, real projection[NumLeads], int expected = 1);
+    real inverse[NumLeads];
+    foreach (projection[lead]) inverse[lead] = -projection[lead];
+    add_pulse(start, first_width, first_mv, projection, 0.0, expected);
+    add_pulse(start + first_width, second_width, second_mv, inverse, 0.0, 0);
+  endtask
+
+  // Start time a little ahead, at a random point inside a CIC sample
+  function automatic real pulse_time(real ahead);
+    return current_time() + ahead + uniform(0.0, 1.0 / 16_000.0);
+  endfunction
+
+  // Full amplitude on one lead, nothing on the others
+  function automatic void one_lead(int lead, real sign, output real projection[NumLeads]);
+    foreach (projection[other]) projection[other] = 0.0;
+    projection[lead] = sign;
+  endfunction
 
   task automatic add_burst(int lead, real start, real stop, real rms_mv, real rate);
     burst_t burst;
@@ -663,6 +687,56 @@ module tb_pacer_detector;
         end
         enable <= 1'b1;
         run_for(0.1);
+
+        // Disable, then a soft reset, inside the span of a railed 0.1 ms pulse
+        add_pulse(pulse_time(0.02), 0.0001, 100.0, projection, 0.0, 0);
+        run_strobes(340);
+        enable <= 1'b0;
+        drive_sample();
+        enable <= 1'b1;
+        run_for(0.1);
+        add_pulse(pulse_time(0.02), 0.0001, 100.0, projection, 0.0, 0);
+        run_strobes(340);
+        restart_run(1'b1);
+        run_for(0.1);
+
+        // Disable for one strobe around the decision, which lies 360 to 362 strobes ahead
+        for (int offset = 356; offset <= 366; offset++) begin
+          add_pulse(pulse_time(0.02), 0.0005, 5.0, projection, 0.0,
+                    (offset <= 360) ? 0 : ((offset >= 363) ? 1 : -1));
+          run_strobes(offset);
+          enable <= 1'b0;
+          drive_sample();
+          enable <= 1'b1;
+          $display("%0d: detector off for one strobe at sample %0d", cycle, sample_number - 1);
+          run_for(0.05);
+          prune();
+        end
+
+        // Longest width lowered from 36 to 10 after the hit, then raised from 10 to 40
+        add_pulse(pulse_time(0.02), 0.0005, 5.0, projection, 0.0, 1);
+        run_strobes(340);
+        width_max <= 8'd10;
+        run_strobes(60);
+        width_max <= PacerWidthMaxDefault;
+        run_for(0.05);
+        width_max <= 8'd10;
+        add_pulse(pulse_time(0.02), 0.0003, 5.0, projection, 0.0, 1);
+        run_strobes(331);
+        width_max <= 8'd40;
+        run_strobes(60);
+        width_max <= PacerWidthMaxDefault;
+        run_for(0.05);
+
+        // Lead mask and usable flags dropped after the hit, the mark keeps every lead
+        add_pulse(pulse_time(0.02), 0.0005, 5.0, projection, 0.0, 1);
+        run_strobes(335);
+        lead_enable <= 3'b110;
+        usable <= 3'b011;
+        run_strobes(65);
+        lead_enable <= '1;
+        usable <= '1;
+        run_for(0.1);
       end
       "wideband": begin
         // Bursts of noise with power up to several kHz on every lead, beats underneath
@@ -795,6 +869,193 @@ module tb_pacer_detector;
           run_for(0.15);
           prune();
         end
+      end
+      "rail_pulses": begin
+        // Railed runs that return within the longest width, at each sign, on one lead or with copies
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          real widths[4] = '{0.0001, 0.0005, 0.001, 0.002};
+          real sign;
+          sign = ((index / 4) % 2 == 0) ? 1.0 : -1.0;
+          one_lead(index % NumLeads, sign, projection);
+          if (index >= 12) begin
+            foreach (projection[other])
+              if (projection[other] == 0.0) projection[other] = sign * uniform(0.1, 0.4);
+          end
+          add_pulse(pulse_time(0.02), widths[index%4], uniform(100.0, 140.0), projection,
+                    (index % 6 == 5) ? 0.1 : 0.0, 1);
+          run_for(0.12);
+          prune();
+        end
+      end
+      "long_rails": begin
+        // Rails just past the longest width, then the lead back in use after the guard
+        run_for(0.05);
+        for (int index = 0; index < 12; index++) begin
+          real start;
+          real stop;
+          int  lead;
+          lead  = index % NumLeads;
+          one_lead(lead, ((index / 2) % 2 == 0) ? 1.0 : -1.0, projection);
+          start = pulse_time(0.02);
+          stop  = start + ((index % 2 == 0) ? 0.0024 : 0.0025);
+          add_pulse(start, stop - start, uniform(120.0, 140.0), projection, 0.0, 0);
+          add_pulse(stop + 0.002, 0.0005, 5.0, projection, 0.0, 0);
+          add_pulse(stop + 0.008, 0.0005, 5.0, projection, 0.0, 1);
+          run_for(0.1);
+          prune();
+        end
+
+        // Lead-off rails of 200 ms, a pulse inside the guard after each and one after it
+        for (int index = 0; index < 6; index++) begin
+          real levels[3] = '{1.0, -1.0, 0.95};
+          real start;
+          int  lead;
+          lead  = index % NumLeads;
+          start = current_time() + 0.02;
+          add_lead_off(lead, start, start + 0.2, levels[index%3]);
+          one_lead(lead, (index % 2 == 0) ? 1.0 : -1.0, projection);
+          add_pulse(start + 0.2 + 0.002, 0.0005, 5.0, projection, 0.0, 0);
+          add_pulse(start + 0.2 + 0.01 + uniform(0.0, 0.0001), 0.0005, 5.0, projection, 0.0, 1);
+          run_for(0.3);
+          prune();
+        end
+      end
+      "biphasic": begin
+        // Biphasic pulses up to the longest width, and ones whose second phase rails
+        run_for(0.05);
+        for (int index = 0; index < 16; index++) begin
+          real first_widths[4] = '{0.0005, 0.001, 0.0011, 0.0003};
+          real second_widths[4] = '{0.0005, 0.001, 0.0011, 0.0019};
+          random_projection(projection);
+          projection[index%NumLeads] = (index % 2 == 0) ? 1.0 : -1.0;
+          add_biphasic(pulse_time(0.02), first_widths[index%4], second_widths[index%4],
+                       uniform(3.0, 10.0), uniform(3.0, 10.0), projection);
+          run_for(0.1);
+          prune();
+        end
+
+        // Rail the second phase, then the first
+        for (int index = 0; index < 12; index++) begin
+          real width;
+          width = (index % 3 == 0) ? 0.0005 : ((index % 3 == 1) ? 0.001 : 0.0003);
+          one_lead(index % NumLeads, ((index / 3) % 2 == 0) ? 1.0 : -1.0, projection);
+          if (index < 8) begin
+            add_biphasic(pulse_time(0.02), width, width, uniform(3.0, 10.0), uniform(100.0, 140.0),
+                         projection);
+          end else begin
+            add_biphasic(pulse_time(0.02), width, width, uniform(100.0, 140.0), uniform(3.0, 10.0),
+                         projection);
+          end
+          run_for(0.1);
+          prune();
+        end
+      end
+      "pulse_pairs": begin
+        // A second pulse 3 ms after the first falls in the hold, one 4 ms after it is marked
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          real start;
+          real gap;
+          random_projection(projection);
+          projection[index%NumLeads] = ((index / 2) % 2 == 0) ? 1.0 : -1.0;
+          start = pulse_time(0.02);
+          gap   = (index % 2 == 0) ? 0.003 : 0.004;
+          add_pulse(start, 0.0005, 5.0, projection, 0.0, 1);
+          add_pulse(start + gap, 0.0005, 5.0, projection, 0.0, (index % 2 == 0) ? 0 : 1);
+          run_for(0.1);
+          prune();
+        end
+      end
+      "width_change": begin
+        // Longest width changed while a mark is open, and while a lead is armed
+        int changes[6] = '{20, 20, 20, -5, 4, 30};
+        logic [7:0] longest[6] = '{8'd4, 8'd200, 8'd20, 8'd10, 8'd4, 8'd0};
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          int case_index;
+          int start_sample;
+          int expected;
+          case_index = index % 6;
+          one_lead(index % NumLeads, ((index / 6) % 2 == 0) ? 1.0 : -1.0, projection);
+          expected = (case_index == 4) ? 0 : 1;
+          add_pulse(pulse_time(0.02), (case_index == 4) ? 0.001 : 0.0005, 5.0, projection, 0.0,
+                    expected);
+          // Change the register a set number of strobes from the pulse start, 20 ms ahead
+          start_sample = 320;
+          run_strobes(start_sample + changes[case_index]);
+          width_max <= longest[case_index];
+          $display("%0d: longest width %0d from sample %0d", cycle, longest[case_index],
+                   sample_number);
+          run_strobes(100);
+          width_max <= PacerWidthMaxDefault;
+          run_for(0.05);
+          prune();
+        end
+      end
+      "rail_flip": begin
+        // A railed first phase followed by a lead-off at the other rail, alone or with a copy
+        run_for(0.05);
+        for (int index = 0; index < 12; index++) begin
+          real start;
+          real first_mv;
+          real first_width;
+          real sign;
+          int  lead;
+          bit  copy;
+          lead        = index % NumLeads;
+          sign        = ((index / 2) % 2 == 0) ? 1.0 : -1.0;
+          first_mv    = (index % 2 == 0) ? 137.0 : 100.0;
+          first_width = (index % 2 == 0) ? 0.001 : 0.0015;
+          copy        = (index >= 4 && index < 8) || index >= 10;
+          one_lead(lead, sign, projection);
+          if (copy) projection[(lead+1)%NumLeads] = sign * 30.0 / first_mv;
+          start = pulse_time(0.02);
+          add_pulse(start, first_width, first_mv, projection, 0.0, copy ? 1 : 0);
+          add_lead_off(lead, start + first_width, start + first_width + 0.2,
+                       -sign * millivolts(137.0));
+          run_for(0.3);
+          prune();
+        end
+      end
+      "large_biphasic": begin
+        // Railed biphasic pulses, each with a 5 mV pulse 2.5 or 4 ms after the return
+        run_for(0.05);
+        for (int index = 0; index < 24; index++) begin
+          real first_widths[4] = '{0.0005, 0.001, 0.001, 0.001};
+          real second_widths[4] = '{0.0005, 0.001, 0.0015, 0.00175};
+          real start;
+          real stop;
+          real gap;
+          int  shape;
+          bit  dropped;
+          shape   = index % 4;
+          dropped = (shape >= 2);
+          gap     = ((index / 4) % 2 == 0) ? 0.0025 : 0.004;
+          one_lead((index + index / 4) % NumLeads, ((index / 8) % 2 == 0) ? 1.0 : -1.0,
+                   projection);
+          start = pulse_time(0.02);
+          stop  = start + first_widths[shape] + second_widths[shape];
+          add_biphasic(start, first_widths[shape], second_widths[shape], 100.0, 100.0, projection,
+                       dropped ? 0 : 1);
+          add_pulse(stop + gap, 0.0005, 5.0, projection, 0.0, (dropped || gap > 0.003) ? 1 : 0);
+          run_for(0.1);
+          prune();
+        end
+
+        // A second 2 ms pulse inside the hold of a railed one, at two window lengths
+        for (int index = 0; index < 8; index++) begin
+          real start;
+          blank_length <= (index % 2 == 0) ? 8'd19 : 8'd24;
+          one_lead(index % NumLeads, ((index / 2) % 2 == 0) ? 1.0 : -1.0, projection);
+          start = pulse_time(0.02);
+          add_pulse(start, 0.002, uniform(100.0, 140.0), projection, 0.0, 1);
+          add_pulse(start + ((index < 4) ? 0.004 : 0.0045), 0.002, (index % 4 < 2) ? 5.0 : 120.0,
+                    projection, 0.0, 0);
+          run_for(0.1);
+          prune();
+        end
+        blank_length <= PacerBlankDefault;
       end
       "narrow_pulses": begin
         // Pulses of 0.1 ms at exactly 1.5 mV on one lead, the others flat

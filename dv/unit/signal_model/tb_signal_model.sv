@@ -954,6 +954,7 @@ module tb_signal_model;
     rbl_pacer_model pacer;
     longint value[NumLeads];
     int marks;
+    int decided;
 
     $display("pacer: guard, width limits, hold, gather, leads, rails, windows");
 
@@ -1017,12 +1018,74 @@ module tb_signal_model;
     pacer.enable = 1'b0;
     check(run_pulses(pacer, '{100}, '{5}, 5000, 3'b001, 3'b111, 200) == 0, "pacer: disabled");
 
-    // Rail: a railed sample and the 64 after it are never used
+    // Rail: a railed run that returns within the longest width is a pulse, its return the trailing edge
     pacer = new();
-    check(run_pulses(pacer, '{100, 180}, '{5, 5}, 600000, 3'b001, 3'b111, 300) == 0, "pacer: railed pulse");
+    marks = run_pulses(pacer, '{100, 180}, '{5, 5}, 600000, 3'b001, 3'b111, 300);
+    check(marks == 2, $sformatf("pacer: two railed pulses give %0d marks", marks));
+    if (pacer.marks.size() == 2) begin
+      check(pacer.marks[0].tick == 1006 && pacer.marks[0].phase == 4 && pacer.marks[1].tick == 1011 &&
+            pacer.marks[1].phase == 4 && pacer.marks[1].leads == 3'b001, $sformatf(
+            "pacer: railed marks at tick %0d phase %0d and tick %0d phase %0d", pacer.marks[0].tick,
+            pacer.marks[0].phase, pacer.marks[1].tick, pacer.marks[1].phase));
+      check(pacer.blanks[1].energy.first == 1009 && pacer.blanks[1].energy.last == 1037 &&
+            pacer.blanks[1].timing.first == 1009 && pacer.blanks[1].timing.last == 1057, "pacer: railed windows merged");
+    end
     pacer = new();
     check(run_pulses(pacer, '{100, 180}, '{5, 5}, 510000, 3'b001, 3'b111, 300) == 2, "pacer: pulse just below the rail");
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{36}, -600000, 3'b001, 3'b111, 300) == 1, "pacer: low rail of the longest width");
+    pacer = new();
+    check(run_pulses(pacer, '{100}, '{37}, 600000, 3'b001, 3'b111, 300) == 0, "pacer: rail one past the longest width");
+
+    // Guard after a long rail: the lead is back in use 65 samples after its last railed sample
+    pacer = new();
+    check(run_pulses(pacer, '{100, 200}, '{37, 5}, 600000, 3'b001, 3'b111, 300) == 0, "pacer: pulse inside the rail guard");
+    pacer = new();
+    check(run_pulses(pacer, '{100, 201}, '{37, 5}, 600000, 3'b001, 3'b111, 300) == 1, "pacer: pulse after the rail guard");
+
+    // Decision: the mark is final the longest width and four samples after its onset
+    pacer = new();
+    decided = -1;
+    for (int n = 0; n < 200; n++) begin
+      foreach (value[lead]) value[lead] = (lead == 0 && n >= 100 && n < 105) ? 5000 : 0;
+      if (pacer.push(value, tick_t'(1000 + n / 16), 3'b111) && decided < 0) decided = n;
+    end
+    check(decided == 140, $sformatf("pacer: mark decided at sample %0d", decided));
+
+    // Rail flip: a lead still railed at the decision leaves the mark, an empty mark is dropped
+    pacer = new();
+    marks = run_levels(pacer, '{'{0, 100, 120, 600000}, '{0, 120, 150, -600000}}, 300);
+    check(marks == 0 && pacer.count == 0 && pacer.blanks.size() == 0, $sformatf(
+          "pacer: rail flip alone gives %0d marks", marks));
+    pacer = new();
+    marks = run_levels(pacer, '{'{0, 100, 120, 600000}, '{0, 120, 150, -600000}, '{1, 100, 120, 5000}}, 300);
+    check(marks == 1, $sformatf("pacer: rail flip with a copy gives %0d marks", marks));
+    if (pacer.marks.size() == 1)
+      check(pacer.marks[0].leads == 3'b010 && pacer.marks[0].tick == 1006 && pacer.marks[0].phase == 4,
+            $sformatf("pacer: rail flip mark leads %b tick %0d phase %0d", pacer.marks[0].leads,
+                      pacer.marks[0].tick, pacer.marks[0].phase));
+
+    // Hold: a return inside the span reloads it, one after the decision does not
+    pacer = new();
+    marks = run_levels(pacer, '{'{0, 100, 110, 600000}, '{2, 120, 125, 600000}, '{0, 170, 175, 5000}}, 300);
+    check(marks == 1, $sformatf("pacer: pulse after a return in the span gives %0d marks", marks - 1));
+    pacer = new();
+    marks = run_levels(pacer, '{'{0, 100, 110, 600000}, '{2, 120, 146, 600000}, '{0, 170, 175, 5000}}, 300);
+    check(marks == 2, $sformatf("pacer: pulse after a return past the decision gives %0d marks", marks - 1));
   endtask
+
+  // Drive level segments (lead, first sample, sample after the last, value); returns the mark count
+  function automatic int run_levels(rbl_pacer_model pacer, longint segments[$][4], int samples);
+    longint value[NumLeads];
+    int marks = 0;
+    for (int n = 0; n < samples; n++) begin
+      foreach (value[lead]) value[lead] = 0;
+      foreach (segments[index])
+        if (n >= segments[index][1] && n < segments[index][2]) value[segments[index][0]] = segments[index][3];
+      if (pacer.push(value, tick_t'(1000 + n / 16), 3'b111)) marks++;
+    end
+    return marks;
+  endfunction
 
   // Drive rectangle pulses on some leads, lead 1 one sample late when asked; returns the mark count
   function automatic int run_pulses(rbl_pacer_model pacer, int starts[$], int widths[$], longint height,
