@@ -1,21 +1,21 @@
 // Synchronous FIFO in flops
 
 module rbl_fifo #(
-  parameter type data_t = logic [31:0],
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter type data_t = logic [31:0],
+    parameter int unsigned Depth = 4,
+    localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  clear_i,
-  input  logic                  in_valid_i,
-  output logic                  in_ready_o,
-  input  data_t                 in_data_i,
-  output logic                  out_valid_o,
-  input  logic                  out_ready_i,
-  output data_t                 out_data_o,
-  output logic [CountWidth-1:0] count_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   clear_i,
+    input  logic                   in_valid_i,
+    output logic                   in_ready_o,
+    input  data_t                  in_data_i,
+    output logic                   out_valid_o,
+    input  logic                   out_ready_i,
+    output data_t                  out_data_o,
+    output logic  [CountWidth-1:0] count_o
 );
 
   data_t storage_q[Depth];
@@ -71,11 +71,15 @@ module rbl_fifo #(
 
   a_output_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
 
   a_input_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i));
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_data_i
+  ));
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(count_q) < Depth);
@@ -85,7 +89,13 @@ module rbl_fifo #(
 
   a_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    1'b1 |=> 32'(count_q) == 32'($past(count_q)) + 32'($past(push)) - 32'($past(pop)));
+    1'b1 |=> 32'(count_q) == 32'($past(
+      count_q
+  )) + 32'($past(
+      push
+  )) - 32'($past(
+      pop
+  )));
 
   // The pointers stay exactly count entries apart, so entries leave in the order they came
   a_pointer_distance :
