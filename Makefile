@@ -37,9 +37,16 @@ FAST_BENCHES = tb_top tb_signal_path
 QUICK_BENCHES = tb_regs tb_tree_engine tb_axi_memory
 
 # The level goes to the model's own files only, so the Verilator runtime compiles alike in every bench
-# and ccache serves it after the first
+# other than tb_top, and ccache serves it after the first
 TB_OPT = $(if $(filter $(FAST_BENCHES),$(1)),-O2,$(if $(filter $(QUICK_BENCHES),$(1)),-O0,-O1))
-TB_CFLAGS = -MAKEFLAGS OPT_FAST=$(call TB_OPT,$(1)) -MAKEFLAGS OPT_SLOW=$(call TB_OPT,$(1)) -MAKEFLAGS OPT_GLOBAL=-O2
+
+# Link tb_top with -flto so that GCC inlines the runtime call each concurrent assertion makes per cycle
+TB_LTO = $(if $(filter tb_top,$(1)),-flto)
+
+# Verilator runs make through a shell, so a value with a space is quoted twice
+TB_CFLAGS = -MAKEFLAGS "OPT_FAST='$(strip $(call TB_OPT,$(1)) $(call TB_LTO,$(1)))'" \
+  -MAKEFLAGS OPT_SLOW=$(call TB_OPT,$(1)) -MAKEFLAGS "OPT_GLOBAL='$(strip -O2 $(call TB_LTO,$(1)))'" \
+  $(if $(call TB_LTO,$(1)),-LDFLAGS -flto=$(JOBS))
 
 TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))
 

@@ -18,11 +18,11 @@ Missed targets and weaknesses
    * - Item
      - Reason
    * - R-sync jitter across complex shapes
-     - The target is one tick peak to peak from 30 to 240 bpm. Two designs were built. The first timed R-sync from the conditioned apex and spread by 3.4 to 5.3 ms, because the conditioning filters are not linear phase. The second, now in place, times it from the linear-phase timing branch with a 13-point sub-tick fit. Narrow complexes now stay within 0.22 ms (``qrs_apex_narrow_low_noise``) and the latency no longer depends on the high-pass and low-pass settings, but mixed records still spread by 1.30 to 2.87 ms (``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``), and every latency stays under 50 ms. The causes are rows 27 to 29 of the design review: the 21-tap mains-rejecting FIR pulls the apex of a biphasic or notched complex by up to 2.4 ticks, a 13-point fit on a wide complex is swamped by noise, and the held baseline keeps wander's slope. The next step is a timing signal without the 20 ms average (the decimator output less an estimate of the mains component), a fit whose span follows the complex width, and a sloped baseline. The four tests fail on the spread alone.
+     - The target is one tick peak to peak from 30 to 240 bpm. Two designs were built. The first timed R-sync from the conditioned apex and spread by 3.4 to 5.3 ms, because the conditioning filters are not linear phase. The second, now in place, times it from the linear-phase timing branch with a 13-point sub-tick fit. Narrow complexes now stay within 0.22 ms (``qrs_apex_narrow_low_noise``) and the latency no longer depends on the high-pass and low-pass settings, but mixed records still spread by 1.30 to 2.87 ms (``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``), and every latency stays under 50 ms. The causes are rows 27 to 29 of the design review: the 21-tap mains-rejecting FIR pulls the apex of a biphasic or notched complex by up to 2.4 ticks, a 13-point fit on a wide complex is swamped by noise, and the held baseline keeps wander's slope. The next step is a timing signal without the 20 ms average (the decimator output less an estimate of the mains component), a fit whose span follows the complex width, and a sloped baseline. The four tests fail on the spread alone. A third design was worked through on the two models and is not in the RTL: the decimator output less a learned mains sinusoid as the timing signal, a coarse tick on a five-tick smoothed copy, a quadratic fit whose half span is 10/16 of the rising half-width, and a polarity vote weighted by the squared slope. On the models it brought the complexes with an R wave of the four mixed records to 0.73, 0.56, 0.51 and 0.63 ms and the pulsed beats of the signal-path records to 0.004 to 0.58 ms, but it still picks a Q or S wave where a lead's learned polarity is wrong (``signal_path_rsync_select_01``, ``signal_path_rsync_select_05``), ventricular beats of ``signal_path_rsync_select_02`` and ``signal_path_rsync_select_07`` are still not detected in real time, and the sloped baseline made the spread worse because the spans before a complex hold its Q, P and T waves.
    * - R-sync pulses withheld on the full signal path
      - On the signal path bench many beats of the mixed records are decided later than D ticks after their fiducial and get no pulse (for example 2 of 5 in ``signal_path_rsync_select_01`` and 1 of 5 in ``signal_path_rsync_select_07``), and a ventricular beat whose axis opposes a lead's learned polarity adds nothing to that lead's peak term. The pulsed beats spread by 0.4 to 2.3 ms across the eight filter settings (``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07``), at the smallest D (``signal_path_rsync_min_delay``, 1.5 ms) and across a mains change (``signal_path_mains_change``, 2.3 ms). ``signal_model_rsync`` shows the same on the model alone. These tests fail on the spread or on too few pulsed beats.
    * - QRS statistics on paced records through the real pacer path
-     - With the pacer detector's windows from the modulator input, ``signal_path_paced_a`` gives 15 of 15 beats with 2 false detections (positive predictivity 88.2 %) and ``signal_path_paced_b`` misses 2 of 17 beats (sensitivity 88.2 %), against 99.5 % each. On ten paced records of the same generator at two filter settings (318 beats, signal model alone) the detector reaches 75.8 % and 93.4 %. There are three causes. First, a pulse reaches the conditioning filters, and the mains notch (quality factor 10) rings with a time constant of about 64 ms after the 24-tick window while a recharge tail swings the other way, so the slope energy crosses the threshold after the window (``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_clear``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``). Pulses inside the learning period feed the same residue into the learned levels, which then stay above most beats for seconds (``qrs_pacer_learning``). Second, broad complexes (paced, ventricular, wide) carry far less slope energy than narrow biphasic ones and stay below the learned threshold (``qrs_energy_spread``, ``qrs_pacer_weak_paced``). ``qrs_pacer_mixed`` shows both causes in one record. Third, a pulse above the CIC rail gets no mark (see below). Three fixes for the first cause were built as models and measured on the ten records. Slope energy from the timing branch for 96 ticks after each window gave 82.4 % and 98.9 % but turned paced beats of ``qrs_stats_paced`` late. A confirmation of post-pulse detections by a timing-branch energy gave 83.6 % and 97.8 %. Holding the conditioning engine's input over each window at the input of one mains period earlier, so that no pulse reaches the filters, gave 86.2 % and 98.9 %, removed every false detection within 150 ms of a window, and passed ``top_pacer_record``, but it removed the R wave of a native beat with a pulse on it, which ``top_pacer_corners`` then missed. None of them is in the design. The hold together with a detector rule that still finds a beat whose R wave lies in a window is the most promising next step.
+     - With the pacer detector's windows from the modulator input, ``signal_path_paced_a`` gives 15 of 15 beats with 2 false detections (positive predictivity 88.2 %) and ``signal_path_paced_b`` misses 2 of 17 beats (sensitivity 88.2 %), against 99.5 % each. On ten paced records of the same generator at two filter settings (318 beats, signal model alone) the detector reaches 75.8 % and 93.4 %. There are two causes. First, a pulse reaches the conditioning filters, and the mains notch (quality factor 10) rings with a time constant of about 64 ms after the 24-tick window while a recharge tail swings the other way, so the slope energy crosses the threshold after the window (``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_clear``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``). Pulses inside the learning period feed the same residue into the learned levels, which then stay above most beats for seconds (``qrs_pacer_learning``). Second, broad complexes (paced, ventricular, wide) carry far less slope energy than narrow biphasic ones and stay below the learned threshold (``qrs_energy_spread``, ``qrs_pacer_weak_paced``). ``qrs_pacer_mixed`` shows both causes in one record. Three fixes for the first cause were built as models and measured on the ten records. Slope energy from the timing branch for 96 ticks after each window gave 82.4 % and 98.9 % but turned paced beats of ``qrs_stats_paced`` late. A confirmation of post-pulse detections by a timing-branch energy gave 83.6 % and 97.8 %. Holding the conditioning engine's input over each window at the input of one mains period earlier, so that no pulse reaches the filters, gave 86.2 % and 98.9 %, removed every false detection within 150 ms of a window, and passed ``top_pacer_record``, but it removed the R wave of a native beat with a pulse on it, which ``top_pacer_corners`` then missed. None of them is in the design. The hold together with a detector rule that still finds a beat whose R wave lies in a window is the most promising next step.
    * - Paced record at the top level
      - ``top_pacer_record`` misses one of four beats and adds one false detection (sensitivity and positive predictivity 75 %). Every mark, window and fiducial equals the model, so the design follows the pacer and detector pages. The false detection at tick 5437 follows a 34 mV pulse on a T wave, as in ``signal_path_paced_a``. The missed beat at 3.385 s is the first paced beat after learning, and its pulse's window ends 42 ticks before it. The threshold learned from the record's narrow biphasic complexes stays above it, as in ``signal_path_paced_b``.
    * - R-sync polarity learned from the timing branch
@@ -35,8 +35,10 @@ Missed targets and weaknesses
      - The pacer detector promises pulses of 1.5 mV on one lead. A pulse of 2 mV that projects to 1 mV on every lead was found 59 times in 60.
    * - Pacer marks at the onset of loud noise bursts
      - Each lead's slope threshold now follows seven times its mean first difference, so bursts of 100 µV RMS with power up to 8 kHz give no mark (``signal_path_pacer_false_b``, ``pacer_wideband_16k``). A burst that starts abruptly still gives a mark within its first 25 samples, before the means have risen: about one in 80 onsets at 200 µV, one in two at 500 µV and one per onset at 1 mV, as the pacer page states and ``pacer_loud_bursts`` and ``pacer_noise_pulses`` check. A pulse of 1.5 mV inside a burst can be missed (one in about 130 at 100 µV, 17 of 60 at 200 µV), and a steep QRS upstroke raises the threshold so that a 1.5 mV pulse on it can be missed. The multiple of seven was chosen with the false mark of ``signal_path_pacer_false_b`` in view.
-   * - Pacer pulses above the CIC rail
-     - A pulse that drives its only lead past half the CIC full scale (about 72 mV) gets no mark, because the rail guard takes the lead out of use for 64 samples. ``pacer_large_pulses`` misses 8 of 24 such pulses (75 to 136 mV on one lead). The requirement asks for every pulse up to the modulator's range. A short railed run that returns within the longest width would have to count as a pulse, and the overloaded modulator's trailing edge needs its own evaluation first.
+   * - Pacer pulse just longer than the longest width
+     - A 2.3 ms pulse of about 90 mV gives a railed run of 35 or 36 samples while its lead's age passes the longest width, so the lead is disarmed without a hit, the run is too short to set the guard, and its return arms the lead. In the Python model on a noise-free CIC response, a -5 mV pulse of 1 ms that starts up to about 18 samples after the return is marked with its onset at the return, and one that starts 20 to 30 samples after it is missed. Such a pulse lies outside the 0.1 to 2 ms range.
+   * - Window cover of an unmarked second pulse
+     - The pacer page gives 19 ticks of ``PACER_BLANK`` as enough to cover a second 2 ms pulse whose mark the hold-off suppresses. An estimate from the models puts a second pulse whose leading edge comes just before the hold-off ends in tick :math:`\tau_0 + 5`, which would need 20 ticks. The unit bench checks only the missing mark, and no signal-path test checks the cover yet. The reset value of 24 covers both figures.
    * - Pause event value
      - A pause event carries the pause length register, which is a lower bound of the pause. The real gap is the next beat record's pre-RR.
    * - One snippet at a time
@@ -51,7 +53,7 @@ Missed targets and weaknesses
    * - Coverage of two units
      - ``make coverage`` passes for the whole design (97 % of lines and 95 % of branches in the last full run, before the lead-return change), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, because Verilator 5.052 does not count those calls. A ten-line module whose function of a two-bit select is called from a continuous assignment and from an ``always_comb`` block, with the select stepping through all four values, showed every case item of the function with a count of zero. No test or exclusion closes them yet, and the per-unit figures cannot show which of those items the tests reach. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
-     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench for a faster testbench, and its changes were not ready to land with a full run. The best figure is the last whole run, 33,074 CPU seconds and 78 minutes on 8 cores with other jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 74 minutes, of which the 39 top-level tests take most, at about 80 CPU seconds per simulated second (about 110 with coverage). The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs over four and a half hours.
+     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench and landed link-time optimisation of its build and idle pins driven from a block that never waits, which save 11 to 14 % of a top-level test's CPU time (see the README). The best figure is the last whole run, 33,074 CPU seconds and 78 minutes on 8 cores with other jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 74 minutes, of which the 39 top-level tests take most, at about 80 CPU seconds per simulated second (about 110 with coverage). The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs over four and a half hours.
    * - Three beats in flight at 240 ms RR
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Learning restart with the detector armed

@@ -1,3 +1,4 @@
+dv/tb/tb_top.vlt
 +incdir+dv/env
 +incdir+dv/model
 dv/env/rbl_apb_if.sv

@@ -27,13 +27,18 @@ module tb_top;
   always @(posedge clk) cycle <= cycle + 1;
   assign tb.cycle = cycle;
 
+  // Drive the idle pins from a block that never waits, because Verilator evaluates the logic behind
+  // a pin that a waiting process writes again at every clock edge
+  initial begin
+    tb.mod_data = '0;
+    tb.lead_off = '0;
+    axi_if.rsp = '0;
+  end
+
   // Start with a falling reset edge, so the asynchronous reset reaches every flop before the first clock
   initial begin
     tb.rst_n = 1;
     tb.memory_rst_n = 1;
-    tb.mod_data = '0;
-    tb.lead_off = '0;
-    axi_if.rsp = '0;
     #1;
     tb.rst_n = 0;
     tb.memory_rst_n = 0;
@@ -87,6 +92,7 @@ module tb_top;
   logic drain_seen = 0;
   int unsigned reset_low_cycles;
   logic [RingIndexWidth-1:0] head_seen = '0;
+  longint max_cycles = 2_000_000_000;
 
   // Run the testbench work of every cycle from this one static block, to avoid the scheduling
   // cost of class tasks that wait on each clock edge
@@ -178,9 +184,13 @@ module tb_top;
         scoreboard.advance();
     end
 
-    // Watchdog
+    // Watchdog and cycle limit
     if (cycle - scoreboard.progress_cycle > WatchdogCycles) begin
       $display("TEST FAILED: watchdog, no progress for %0d cycles at cycle %0d", WatchdogCycles, cycle);
+      $finish;
+    end
+    if (cycle >= max_cycles) begin
+      $display("TEST FAILED: %0d cycles passed", max_cycles);
       $finish;
     end
   end
@@ -188,9 +198,8 @@ module tb_top;
   // Test selection
   initial begin
     string name;
-    longint max_cycles;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000_000;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     apb = new(apb_if);
     memory = new("memory", axi_if);
     memory.write_outstanding_max = DefaultCfg.WriteBursts;
@@ -265,13 +274,6 @@ module tb_top;
         end
       end
     endcase
-    fork
-      begin
-        repeat (max_cycles) @(posedge clk);
-        $display("TEST FAILED: %0d cycles passed", max_cycles);
-        $finish;
-      end
-    join_none
     test.run();
     $finish;
   end

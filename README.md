@@ -50,7 +50,9 @@ memory over AXI4. Software controls it over APB4.
   its harmonics, a 13-point least-squares sub-tick fit and R-sync timed to the
   clock cycle, independent of the high-pass and low-pass settings.
 - Pacer pulse detection at 16 kHz with marks, a pulse count and blanking
-  windows for the QRS detector.
+  windows for the QRS detector. A pulse that rails the CIC and returns within
+  the longest width is still marked, and a mark is decided only after the
+  longest width has passed, so both phases of a biphasic pulse lie inside it.
 - Heart-rate, pause, ventricular-run, bigeminy and pacer events.
 - Beat, event and snippet records in three AXI4 rings with drop and error
   accounting, APB4 registers, a 48-bit timebase, interrupts and a draining
@@ -121,7 +123,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
 | Cells and area after synthesis for ASAP7 | | 347,776 cells, 80,365 um2 with 10 `fakeram7_2048x39` macros, on the RTL before the lead-return change and before the FIR histories and the node words past 2,048 moved to `fakeram7_128x64` macros (not measured again since) | `make synth` |
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 23.6 ns, hold slack 0.0 ps, before placement (data pins only), on the same RTL | `make synth` |
-| Top-level simulation speed | | about 80 CPU seconds per simulated second, about 110 with coverage counting (`top_smoke` on an idle core) | every `top_*` test |
+| Top-level simulation speed | | 130 CPU seconds per simulated second with coverage counting and 149 without, against 151 and 168 for a run alongside it of the testbench without link-time optimisation and with waiting pin drivers. Measured on `top_smoke` (4.44 s simulated) by the `make test` runner, three simulations at a time on an 8-core machine loaded by other jobs, so an idle core needs fewer CPU seconds | `top_smoke` |
+| Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make test` time | 10 minutes on 8 cores | 4,424 s (74 minutes) for 258 tests on 8 cores, with other jobs on the machine at a lower priority (missed, see the known issues) | `make test` inside `.ci/run` |
 | Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 33,074 CPU seconds (32,798 user and 276 system) and 78 minutes on 8 cores from a clean clone with an empty HOME, 266 checks passed and 0 failed; the run under `taskset -c 0,1` was not made, because at this CPU time it needs over four and a half hours (missed, see the known issues) | `/usr/bin/time -v bash .ci/run` |
 
