@@ -51,9 +51,9 @@ Missed targets and weaknesses
    * - Join fallback after a noisy return
      - A lead that never stays quiet joins at the first tick allowed once its use count reaches 4,095. With levels learned from noise, the detector's "no complex in progress" test rarely holds, so in ``qrs_join_timeout`` the lead joins 6,159 ticks after its return, 2,065 after the count reached 4,095. The 3.8 s on the detector page is therefore a lower bound.
    * - Coverage of two units
-     - ``make coverage`` passes for the whole design (97 % of lines and 95 % of branches in the last full run, before the lead-return change), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, because Verilator 5.052 does not count those calls. A ten-line module whose function of a two-bit select is called from a continuous assignment and from an ``always_comb`` block, with the select stepping through all four values, showed every case item of the function with a count of zero. No test or exclusion closes them yet, and the per-unit figures cannot show which of those items the tests reach. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
+     - ``make coverage`` passes for the whole design (98 % of lines and 96 % of branches in the last full run), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, because Verilator 5.052 does not count those calls. A ten-line module whose function of a two-bit select is called from a continuous assignment and from an ``always_comb`` block, with the select stepping through all four values, showed every case item of the function with a count of zero. No test or exclusion closes them yet, and the per-unit figures cannot show which of those items the tests reach. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
-     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench and landed link-time optimisation of its build and idle pins driven from a block that never waits, which save 11 to 14 % of a top-level test's CPU time (see the README). The best figure is the last whole run, 33,074 CPU seconds and 78 minutes on 8 cores with other jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 74 minutes, of which the 39 top-level tests take most, at about 80 CPU seconds per simulated second (about 110 with coverage). The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs over four and a half hours.
+     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench and landed link-time optimisation of its build and idle pins driven from a block that never waits, which save 11 to 14 % of a top-level test's CPU time (see the README). The best figure is the last whole run, 28,670 CPU seconds and 73 minutes on 8 cores with layout jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 62 minutes, of which the 39 top-level tests take most. The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs about four hours.
    * - Three beats in flight at 240 ms RR
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Learning restart with the detector armed
@@ -70,6 +70,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on most units
-     - Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out. The pacer detector and the reduced tree engine were still being routed when these figures were taken, and ``rbl_qrs_output`` was repeated after its hold repair reached the buffer limit, which is now raised. The record writer, the conditioning engine, the lifting engine, the reduced model store, the beat tracker, the other six children of the QRS detector and the decimator have not been laid out. Hold repair at the slow corner takes most of the time (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner. The decimator's FIR engine now places its three histories on ``fakeram7_128x64`` macros, so the whole decimator synthesizes to 18,967 cells, within the size that the flow routes in a session, and ``make pnr UNIT=rbl_decimator`` lays it out whole.
+     - Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out, all measured on the RTL before the lead-return change. The decimator now places its FIR histories on ``fakeram7_128x64`` macros and is laid out whole (18,967 cells). When these figures were taken its detailed routing was running, the record writer was in global routing, and the reduced tree engine's detailed routing had run for over two hours with violations still being repaired. The lifting engine's detailed routing was stopped by the out-of-memory killer while four layouts and other jobs shared the 24 GB machine (it had reached 8 GB), and the pacer detector's was stopped to free memory and has to be repeated anyway on its new RTL. The conditioning engine, the reduced model store, the beat tracker and six of the seven children of the QRS detector have not been laid out. Hold repair at the slow corner takes most of the time before routing (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner.
    * - ``make gates``, the top-level test on the netlist
-     - The test has not been run on the current netlist (347,776 cells). ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.
+     - The test has not been run on a current netlist. A second ``make gates`` on the netlist of the RTL with the lead return (349,690 cells in ``make synth``, before the FIR histories moved to macros) was stopped during the Yosys flattening to free memory for other jobs. The first run, on the netlist before the lead return (347,776 cells), went as follows. ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.
