@@ -121,8 +121,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured) | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 349,690 cells, 80,596 um2 with 10 `fakeram7_2048x39` macros, on the RTL with the lead return and before the FIR histories and the node words past 2,048 moved to `fakeram7_128x64` macros (not measured again since) | `make synth` |
-| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 22.4 ns, hold slack 0.0 ps, before placement (data pins only), on the same RTL | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 275,405 cells, 71,389 um2 with 10 `fakeram7_2048x39` and 7 `fakeram7_128x64` macros (349,690 cells and 80,596 um2 before the FIR histories and the node words past 2,048 moved to the small macros) | `make synth` |
+| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 22.3 ns, hold slack 0.0 ps, before placement (data pins only) | `make synth` |
 | Top-level simulation speed | | 130 CPU seconds per simulated second with coverage counting and 149 without, against 151 and 168 for a run alongside it of the testbench without link-time optimisation and with waiting pin drivers. Measured on `top_smoke` (4.44 s simulated) by the `make test` runner, three simulations at a time on an 8-core machine loaded by other jobs, so an idle core needs fewer CPU seconds | `top_smoke` |
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make test` time | 10 minutes on 8 cores | 3,737 s (62 minutes) for 266 tests on 8 cores, with layout jobs on the machine at a lower priority (missed, see the known issues) | `make test` inside `.ci/run` |
