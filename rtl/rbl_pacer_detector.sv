@@ -185,6 +185,7 @@ module rbl_pacer_detector
       logic low;
       logic previous_high;
       logic previous_low;
+      logic previous_railed;
       product_t short_product;
       product_t long_product;
       compare_t extended;
@@ -209,8 +210,9 @@ module rbl_pacer_detector
       previous_high = previous_q[lead] >= RailHigh;
       previous_low = previous_q[lead] <= RailLow;
       railed[lead] = high || low;
+      previous_railed = previous_high || previous_low;
       inside_run[lead] = (high && previous_high) || (low && previous_low);
-      returned[lead] = (previous_high || previous_low) && !inside_run[lead];
+      returned[lead] = previous_railed && !inside_run[lead];
       if (!railed[lead]) begin
         run_next[lead] = '0;
       end else if (!inside_run[lead]) begin
@@ -241,7 +243,7 @@ module rbl_pacer_detector
       // Leave out every sample past the threshold, so a pulse cannot raise it above its own second edge,
       // and every railed sample and return, so a pulse that rails its lead leaves the sums alone
       noise_update[lead] = in_use[lead] && !(rises[lead] || falls[lead]) && !railed[lead]
-                        && !(previous_high || previous_low);
+                        && !previous_railed;
       short_sum_next[lead] = short_sum_q[lead] + short_sum_t'(magnitude[lead])
                           - (short_sum_q[lead] >> PacerNoiseShortShift);
       long_sum_next[lead] = long_sum_q[lead] + long_sum_t'(magnitude[lead])
