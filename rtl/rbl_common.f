@@ -26,3 +26,9 @@ rtl/rbl_qrs_decision.sv
 rtl/rbl_qrs_rsync.sv
 rtl/rbl_qrs_join.sv
 rtl/rbl_qrs_output.sv
+rtl/rbl_excision_table.sv
+rtl/rbl_excision_phase.sv
+rtl/rbl_excision_tails.sv
+rtl/rbl_excision_tracker.sv
+rtl/rbl_excision_divider.sv
+rtl/rbl_excision.sv

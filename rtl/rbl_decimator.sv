@@ -20,7 +20,9 @@ module rbl_decimator
     input  logic                       mains_60_i,
     output logic                       timing_valid_o,
     output sample_t     [NumLeads-1:0] timing_o,
-    output logic                       timing_mains_60_o
+    output logic                       timing_mains_60_o,
+    input  pacer_span_t                span_i,
+    input  logic        [NumLeads-1:0] usable_i
 );
 
   localparam int unsigned PhaseWidth = $clog2(ModClockDivide);
@@ -33,6 +35,8 @@ module rbl_decimator
   logic [NumLeads-1:0] mod_sync;
   logic mod_bit_valid_q;
   logic [NumLeads-1:0] mod_bit_q;
+  logic delayed_valid;
+  cic_sample_t delayed;
 
   // Modulator clock from the top bit of the phase counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,14 +87,29 @@ module rbl_decimator
       .value_o    (cic_o)
   );
 
+  // Pacer pulse excision on the delay line in front of the FIR stages
+  rbl_excision u_excision (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .run_i      (run_i),
+      .mains_60_i (mains_60_i),
+      .usable_i   (usable_i),
+      .in_valid_i (cic_valid_o),
+      .in_i       (cic_o),
+      .span_i     (span_i),
+      .out_valid_o(delayed_valid),
+      .out_o      (delayed)
+  );
+
   // FIR stages and timing branch for all leads
   rbl_fir_engine u_fir_engine (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
       .run_i            (run_i),
-      .in_valid_i       (cic_valid_o),
-      .in_i             (cic_o),
+      .in_valid_i       (delayed_valid),
+      .in_i             (delayed),
       .mains_60_i       (mains_60_i),
       .out_valid_o      (sample_valid_o),
       .out_o            (sample_o),

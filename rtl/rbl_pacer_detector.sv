@@ -23,7 +23,8 @@ module rbl_pacer_detector
     output pacer_mark_t                mark_o,
     output logic                       blank_valid_o,
     output blank_t                     blank_o,
-    output logic        [        31:0] count_o
+    output logic        [        31:0] count_o,
+    output pacer_span_t                span_o
 );
 
   localparam int unsigned PhaseWidth = $clog2(SamplesPerTick);
@@ -154,6 +155,14 @@ module rbl_pacer_detector
   pacer_mark_t mark_q;
   logic [31:0] count_q;
 
+  // Span message for the decimator's excision
+  span_index_t sample_q;
+  span_index_t last_edge_q;
+  logic [NumLeads-1:0] steep;
+  logic edge_seen;
+  span_index_t close_edge;
+  pacer_span_t span_message_q;
+
   assign running = run_i & ~clear_i;
   assign accept = cic_valid_i & running;
 
@@ -176,6 +185,17 @@ module rbl_pacer_detector
   end
 
   assign stamp = '{tick: timebase_i, phase: phase_q};
+
+  // Number the samples of the run for the span message
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+    end else if (!running) begin
+      sample_q <= '0;
+    end else if (accept) begin
+      sample_q <= sample_q + 1'b1;
+    end
+  end
 
   // Slope, rail and width tests per lead
   always_comb begin
@@ -229,6 +249,8 @@ module rbl_pacer_detector
       rises[lead] = extended > compare_t'(lead_threshold[lead]) && !inside_run[lead];
       falls[lead] = extended < -compare_t'(lead_threshold[lead]) && !inside_run[lead];
       in_use[lead] = enable_i && lead_enable_i[lead] && usable_i[lead] && guard_q[lead] == '0;
+      steep[lead] = enable_i && lead_enable_i[lead] && usable_i[lead]
+                 && (rises[lead] || falls[lead] || railed[lead]);
 
       // Pass over an early opposite slope, because the next sample of a trailing edge can still hit
       age_next[lead] = age_q[lead] + 1'b1;
@@ -278,6 +300,39 @@ module rbl_pacer_detector
                && width_t'(mark_span) >= width_max + width_t'(PacerSettleSamples);
   assign final_leads = mark_leads & ~railed;
   assign emit = decide && final_leads != '0;
+
+  // Move the last edge on every steep or railed sample of a lead in use, whatever its guard
+  assign edge_seen = steep != '0;
+  assign close_edge = edge_seen ? sample_q : last_edge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_edge_q <= '0;
+    end else if (!running) begin
+      last_edge_q <= '0;
+    end else if (accept && (mark_start || (open_q && edge_seen))) begin
+      last_edge_q <= sample_q;
+    end
+  end
+
+  // Send the onset at the first hit, and the onset with the last edge with the mark
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_message_q <= '0;
+    end else begin
+      span_message_q <= '0;
+      if (accept && mark_start) begin
+        span_message_q.open  <= 1'b1;
+        span_message_q.onset <= sample_q - span_index_t'(hit_span);
+      end else if (accept && emit) begin
+        span_message_q.close <= 1'b1;
+        span_message_q.onset <= sample_q - span_index_t'(mark_span);
+        span_message_q.last_edge <= close_edge;
+      end
+    end
+  end
+
+  assign span_o = span_message_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,6 +576,16 @@ module rbl_pacer_detector
 
   a_hold_covers_gather :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && enable_i |-> hold_q != '0);
+
+  a_span_with_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    span_message_q.close == mark_valid_q && !(span_message_q.open && span_message_q.close));
+
+  a_span_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    span_message_q.close |-> span_index_t'(span_message_q.last_edge - span_message_q.onset) <= span_index_t'(
+      PacerWidthMaxLimit + PacerSettleSamples
+  ));
 `endif
 
 endmodule

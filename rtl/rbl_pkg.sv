@@ -73,9 +73,14 @@ package rbl_pkg;
   localparam int unsigned PacerKernelReach = 86;
   localparam int unsigned PacerOnsetLead = 3;
 
+  // Pacer pulse excision delay line in front of the FIR stages, in 16 kHz samples, and the sample
+  // numbers that the pacer detector and the decimator exchange, modulo 128
+  localparam int unsigned ExcisionDepth = 64;
+  localparam int unsigned SpanIndexWidth = 7;
+
   // Pacer blanking offsets in ticks after the mark's tick
   localparam int unsigned PacerBlankStart =
-      (DecimatorCentre - PacerKernelReach - PacerOnsetLead) / SamplesPerTick;
+      (DecimatorCentre + ExcisionDepth - PacerKernelReach - PacerOnsetLead) / SamplesPerTick;
   localparam int unsigned PacerTimingExtra = TimingTaps - 1;
 
   // Pacer detector constants, in 16 kHz samples
@@ -92,7 +97,7 @@ package rbl_pkg;
   localparam int unsigned PacerNoiseMultiple = 7;
 
   // A mark is final at least PacerSettleSamples + 1 samples after its onset, so its window can
-  // arrive up to 58 samples and 285 cycles before its first tick, while the latest window's last
+  // arrive up to 122 samples and 285 cycles before its first tick, while the latest window's last
   // ticks are still on their way. Windows merge across gaps shorter than this plus one tick.
   localparam int unsigned PacerMergeTicks =
       (SamplesPerTick * (PacerBlankStart + 1) - PacerSettleSamples - 1 + SamplesPerTick - 1)
@@ -225,6 +230,17 @@ package rbl_pkg;
     logic [3:0] phase;
     logic [NumLeads-1:0] leads;
   } pacer_mark_t;
+
+  // Pacer detector to decimator, one cycle after a CIC strobe: the first hit of a mark with its
+  // onset, and the emitted mark with its onset and last edge
+  typedef logic [SpanIndexWidth-1:0] span_index_t;
+
+  typedef struct packed {
+    logic open;
+    logic close;
+    span_index_t onset;
+    span_index_t last_edge;
+  } pacer_span_t;
 
   // Beat tracker to tree engine
   typedef struct packed {

@@ -37,6 +37,7 @@ module rbl_top
   sample_t [NumLeads-1:0] timing_sample;
   logic timing_mains_60;
   logic mains_60;
+  pacer_span_t pacer_span;
   logic blank_valid;
   blank_t blank;
 
@@ -159,7 +160,9 @@ module rbl_top
       .mains_60_i       (mains_60),
       .timing_valid_o   (timing_valid),
       .timing_o         (timing_sample),
-      .timing_mains_60_o(timing_mains_60)
+      .timing_mains_60_o(timing_mains_60),
+      .span_i           (pacer_span),
+      .usable_i         (usable)
   );
 
   rbl_cond_engine #(
@@ -230,7 +233,8 @@ module rbl_top
       .mark_o           (pacer_mark),
       .blank_valid_o    (blank_valid),
       .blank_o          (blank),
-      .count_o          (hw2reg.pacer_count)
+      .count_o          (hw2reg.pacer_count),
+      .span_o           (pacer_span)
   );
 
   rbl_qrs_detector #(
