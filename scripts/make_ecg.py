@@ -20,11 +20,11 @@ CYCLES_PER_TICK = 8192
 TIMING_SHIFT = 20
 TIMING_DELAY = 10
 FINE_STEP = 1.0 / (RATE * 256)
-PACER_MARK_LAG = 8
-PACER_BLANK_START = 3
+PACER_MARK_LAG = 12
+PACER_BLANK_START = 7
 PACER_BLANK_LENGTH = 24
 PACER_TIMING_EXTRA = 2 * TIMING_DELAY
-PACER_MERGE_TICKS = 5
+PACER_MERGE_TICKS = 9
 
 
 def parse_spec(text):
@@ -365,7 +365,8 @@ def main():
         ranges.append((r_tick - 15, r_tick + 8))
 
     # Stamp each pulse with the tick of its mark. The record is on the decimator's output time
-    # base, and the kernel centre of tick n lies among the CIC samples of tick n - 8.
+    # base, and the kernel centre of tick n, behind the excision delay line, lies among the CIC samples
+    # of tick n - 12.
     for spike in spike_ticks:
         first = spike - PACER_MARK_LAG + PACER_BLANK_START
         ranges.append((first, first + PACER_BLANK_LENGTH - 1))

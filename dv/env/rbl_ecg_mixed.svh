@@ -26,6 +26,7 @@ class rbl_ecg_mixed extends rbl_ecg_source;
     real tail[3];
     real tail_tau;
     real finish;
+    bit biphasic;
     spike_kind_e kind;
   } spike_t;
 
@@ -52,6 +53,20 @@ class rbl_ecg_mixed extends rbl_ecg_source;
   real spike_min_us = 100.0;
   real spike_max_us = 2000.0;
   int unsigned tail_share = 500;
+
+  // Overshoot time constants, its size as a share of the pulse when above zero (else it balances the charge),
+  // the chance that it keeps the pulse's sign, biphasic pulses and pulses beyond full scale, in per mille
+  real tail_tau_min_s = 0.002;
+  real tail_tau_max_s = 0.008;
+  real tail_fraction = 0.0;
+  bit tail_exact = 1'b0;
+  int unsigned tail_same_sign_share = 0;
+  int unsigned biphasic_spike_share = 0;
+  int unsigned full_scale_share = 0;
+  int unsigned on_r_share = 0;
+
+  // Leave the spikes out, for a spike-free copy of a record
+  bit spikes_off = 1'b0;
 
   // Record axes of the complex families
   real axis[3];
@@ -183,6 +198,7 @@ class rbl_ecg_mixed extends rbl_ecg_source;
     real sign;
     bit tail;
 
+    if (microvolts < 0.0 && full_scale_share != 0 && uniform() * 1000.0 < full_scale_share) microvolts = uniform(150.0e3, 300.0e3);
     if (microvolts < 0.0) microvolts = spike_min_uv * $exp(uniform(0.0, $ln(spike_max_uv / spike_min_uv)));
     if (width_s < 0.0) width_s = uniform(spike_min_us, spike_max_us) * 1.0e-6;
     sign = (polarity > 0) ? 1.0 : (polarity < 0) ? -1.0 : (uniform() < 0.5 ? -1.0 : 1.0);
@@ -192,13 +208,20 @@ class rbl_ecg_mixed extends rbl_ecg_source;
     spike.start = start_s;
     spike.width = width_s;
     spike.kind = kind;
-    spike.tail_tau = uniform(0.002, 0.008);
+    spike.tail_tau = uniform(tail_tau_min_s, tail_tau_max_s);
+    spike.biphasic = biphasic_spike_share != 0 && uniform() * 1000.0 < biphasic_spike_share;
 
     // Recharge tail of the opposite sign that carries the pulse's charge back
     foreach (spike.amplitude[lead]) begin
       spike.amplitude[lead] = size * spike_axis[lead];
       spike.tail[lead] = tail ? spike.amplitude[lead] * width_s / spike.tail_tau : 0.0;
     end
+    if (tail && tail_fraction > 0.0) begin
+      real fraction = tail_exact ? tail_fraction : uniform(0.1 * tail_fraction, tail_fraction);
+      foreach (spike.tail[lead]) spike.tail[lead] = spike.amplitude[lead] * fraction;
+    end
+    if (tail && tail_same_sign_share != 0 && uniform() * 1000.0 < tail_same_sign_share)
+      foreach (spike.tail[lead]) spike.tail[lead] = -spike.tail[lead];
     spike.finish = start_s + width_s + (tail ? 8.0 * spike.tail_tau : 0.0);
 
     // Keep the list in start order
@@ -268,7 +291,9 @@ class rbl_ecg_mixed extends rbl_ecg_source;
       if (shape == ShapePaced) add_spike(center - 2.5 * sigma - uniform(0.005, 0.015), SpikeCapture);
 
       // Spikes the pacer fails to withhold
-      if (uniform() * 1000.0 < on_t_share)
+      if (on_r_share != 0 && uniform() * 1000.0 < on_r_share)
+        add_spike(center + uniform(-0.006, 0.004), SpikeOnR);
+      else if (uniform() * 1000.0 < on_t_share)
         add_spike(center + 0.26 * $sqrt(rr < 0.3 ? 0.3 : rr) + uniform(-0.02, 0.02), SpikeOnT);
       else if (uniform() * 1000.0 < refractory_share)
         add_spike(center + uniform(0.05, 0.18), SpikeRefractory);
@@ -340,12 +365,15 @@ class rbl_ecg_mixed extends rbl_ecg_source;
   // Lead inputs with the spikes added
   virtual function void sample(input real time_s, output real value[3]);
     super.sample(time_s, value);
+    if (spikes_off) return;
 
     if (spike_cursor > 0 && spike_cursor <= spikes.size() && spikes[spike_cursor-1].start > time_s) spike_cursor = 0;
     while (spike_cursor < spikes.size() && spikes[spike_cursor].finish < time_s) spike_cursor++;
     for (int i = spike_cursor; i < spikes.size() && spikes[i].start <= time_s; i++) begin
       real stop = spikes[i].start + spikes[i].width;
-      if (time_s < stop)
+      if (spikes[i].biphasic && time_s >= spikes[i].start + 0.5 * spikes[i].width && time_s < stop)
+        foreach (value[lead]) value[lead] -= spikes[i].amplitude[lead];
+      else if (time_s < stop)
         foreach (value[lead]) value[lead] += spikes[i].amplitude[lead];
       else if (time_s < spikes[i].finish)
         foreach (value[lead]) value[lead] -= spikes[i].tail[lead] * $exp(-(time_s - stop) / spikes[i].tail_tau);

@@ -23,6 +23,7 @@ package rbl_env_pkg;
   `include "rbl_quality_model.svh"
   `include "rbl_qrs_model.svh"
   `include "rbl_pacer_model.svh"
+  `include "rbl_excision_model.svh"
   `include "rbl_signal_model.svh"
 
   // Beat path model

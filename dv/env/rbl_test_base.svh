@@ -153,7 +153,7 @@ class rbl_test_base;
 
   // Tick of a beat's R wave on the tick bus
   static function real beat_tick(real apex_s);
-    return apex_s * 1000.0 + 3999.0 / 512.0;
+    return apex_s * 1000.0 + rbl_signal_model::decimator_delay_ticks();
   endfunction
 
   // Settled learning ticks hold a complex whose energy rises from 30 ticks before its R wave

@@ -297,7 +297,7 @@ class rbl_test_pacer extends rbl_test_base;
   // The record of the beat around the lead-off shows lead 1 off, and the beat has its verdict
   function bit lead_off_in_mask();
     rbl_ring_model ring = scoreboard.rings[0];
-    real apex_tick = lead_off_apex * 1000.0 + 3999.0 / 512.0;
+    real apex_tick = beat_tick(lead_off_apex);
     for (int index = 0; index < ring.head; index++) begin
       bit [31:0] low_word = memory.read_word(ring.address_of(index, 1));
       bit [31:0] mask_word = memory.read_word(ring.address_of(index, 2));

@@ -27,6 +27,9 @@ class rbl_decimator_model;
   longint cic_count;
   longint stage1_count;
 
+  // The FIR stages take their input from push_fir, through the excision delay line
+  bit split = 1'b0;
+
   // Last outputs
   longint cic_value[NumLeads];
   sample_t sample[NumLeads];
@@ -158,7 +161,6 @@ class rbl_decimator_model;
   function bit push(logic [NumLeads-1:0] bits, output bit cic_ready);
     longint value;
     longint delayed;
-    bit tick_ready = 1'b0;
 
     cic_ready = 1'b0;
     foreach (integrator[lead]) begin
@@ -178,10 +180,25 @@ class rbl_decimator_model;
         value = wrap_cic(value - delayed);
       end
       cic_value[lead] = value;
-      for (int k = Stage1Taps - 1; k > 0; k--) cic_history[lead][k] = cic_history[lead][k-1];
-      cic_history[lead][0] = value;
+      if (!split) begin
+        for (int k = Stage1Taps - 1; k > 0; k--) cic_history[lead][k] = cic_history[lead][k-1];
+        cic_history[lead][0] = value;
+      end
     end
     cic_ready = 1'b1;
+    if (split) return 1'b0;
+    return push_fir(cic_value);
+  endfunction
+
+  // Enter one sample per lead into the FIR stages, returns 1 when a tick sample is ready
+  function bit push_fir(longint input_value[NumLeads]);
+    longint value;
+
+    if (split)
+      foreach (cic_history[lead]) begin
+        for (int k = Stage1Taps - 1; k > 0; k--) cic_history[lead][k] = cic_history[lead][k-1];
+        cic_history[lead][0] = input_value[lead];
+      end
     cic_count++;
     if (cic_count % 4 != 0) return 1'b0;
 
@@ -213,8 +230,7 @@ class rbl_decimator_model;
       for (int k = TimingTaps - 1; k > 0; k--) tick_history[lead][k] = tick_history[lead][k-1];
       tick_history[lead][0] = value;
     end
-    tick_ready = 1'b1;
-    return tick_ready;
+    return 1'b1;
   endfunction
 
   // Enter one tick sample directly, for detector-level tests

@@ -8,7 +8,8 @@ class rbl_pacer_model;
   localparam int unsigned GatherSamples = 3;
   localparam int unsigned WidthLimit = 40;
   localparam int unsigned RunLimit = WidthLimit + 1;
-  localparam int unsigned BlankStart = 3;
+  localparam int unsigned BlankStart = 7;
+  localparam int unsigned MergeTicks = 9;
   localparam int unsigned TimingSpan = 20;
   localparam int unsigned NoiseMultiple = 7;
   localparam int unsigned ShortShift = 5;
@@ -50,6 +51,7 @@ class rbl_pacer_model;
   int unsigned gather;
   logic [NumLeads-1:0] gather_leads;
   stamp_t gather_onset;
+  longint unsigned last_edge;
   bit window_valid;
   tick_t window_first;
   tick_t window_last;
@@ -59,6 +61,14 @@ class rbl_pacer_model;
   pacer_mark_t marks[$];
   blank_t blanks[$];
   blank_t window;
+
+  // Span strobes of the latest sample for the excision unit, an open strobe at the first hit and a
+  // close strobe with the onset and the last edge when the mark is emitted
+  bit span_open;
+  longint unsigned open_onset;
+  bit span_close;
+  longint unsigned span_onset;
+  longint unsigned span_edge;
 
   function new();
     reset();
@@ -98,6 +108,7 @@ class rbl_pacer_model;
     gather = 0;
     gather_leads = '0;
     gather_onset = '{default: 0};
+    last_edge = 0;
   endfunction
 
   // Take one accepted CIC strobe, returns 1 when it emits a mark
@@ -111,7 +122,10 @@ class rbl_pacer_model;
     logic [NumLeads-1:0] returns = '0;
     stamp_t stamp;
     bit emitted = 1'b0;
+    bit steep = 1'b0;
 
+    span_open = 1'b0;
+    span_close = 1'b0;
     stamp.tick = timebase;
     stamp.phase = sample_count % 16;
     stamp.number = sample_count;
@@ -133,6 +147,9 @@ class rbl_pacer_model;
       // Note the rail and any return from a run, whatever the enables
       railed[lead] = (sign != 0);
       returns[lead] = (rail_sign[lead] != 0) && (sign != rail_sign[lead]);
+
+      // Note an edge or a rail of an enabled, usable lead, whatever its guard
+      if (enable && lead_enable[lead] && usable[lead] && (rises || falls || sign != 0)) steep = 1'b1;
 
       // Count the railed run, saturating one past the longest width
       if (sign == 0) run_length[lead] = 0;
@@ -205,6 +222,15 @@ class rbl_pacer_model;
         end
     end
 
+    // Report the opening and move the last edge while the mark is open
+    if (mark_open && gather == 1) begin
+      span_open = 1'b1;
+      open_onset = gather_onset.number;
+      last_edge = sample_count;
+    end else if (mark_open && steep) begin
+      last_edge = sample_count;
+    end
+
     // Decide the mark once the longest width and the settling have passed its onset
     if (mark_open && gather >= GatherSamples &&
         sample_count - gather_onset.number >= high + SettleSamples) begin
@@ -213,6 +239,9 @@ class rbl_pacer_model;
       if (gather_leads != '0) begin
         emit();
         emitted = 1'b1;
+        span_close = 1'b1;
+        span_onset = gather_onset.number;
+        span_edge = last_edge;
       end
       foreach (armed[lead]) armed[lead] = 1'b0;
       mark_open = 1'b0;
@@ -240,8 +269,8 @@ class rbl_pacer_model;
 
     // Merge with the latest window across the gaps the pacer page gives for each domain
     timing_first = first;
-    if (window_valid && first <= window_last + 25) timing_first = window.timing.first;
-    if (window_valid && first <= window_last + 5) begin
+    if (window_valid && first <= window_last + MergeTicks + TimingSpan) timing_first = window.timing.first;
+    if (window_valid && first <= window_last + MergeTicks) begin
       first = window_first;
       if (window_last > last) last = window_last;
     end

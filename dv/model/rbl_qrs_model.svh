@@ -13,7 +13,7 @@ class rbl_qrs_model;
   localparam longint unsigned HistoryReach = 3967;
   localparam longint unsigned ThresholdFloor = 16;
   localparam int unsigned DelayMin = 25;
-  localparam int unsigned DelayMax = 29;
+  localparam int unsigned DelayMax = 25;
   localparam int unsigned WidthMax = 191;
   localparam int unsigned TimingDelayTicks = 10;
   localparam int unsigned FitReach = 6;

@@ -32,6 +32,7 @@ class rbl_signal_model;
   rbl_quality_model quality;
   rbl_qrs_model qrs;
   rbl_pacer_model pacer;
+  rbl_excision_model excision;
 
   // Bits from the decimator strobe to the signal quality strobe
   int unsigned quality_lag_bits;
@@ -84,8 +85,10 @@ class rbl_signal_model;
     quality = new();
     qrs = new();
     pacer = new();
+    excision = new();
+    decimator.split = 1'b1;
     quality_lag_bits = cond.latency_bits();
-    path_delay_ticks = 3999.0 / 512.0;
+    path_delay_ticks = decimator_delay_ticks();
     run = 1'b0;
     timebase = '0;
   endfunction
@@ -97,6 +100,7 @@ class rbl_signal_model;
     quality.reset();
     qrs.reset();
     pacer.reset();
+    excision.reset();
     pending.delete();
     awaiting.delete();
     last_usable = '0;
@@ -121,6 +125,7 @@ class rbl_signal_model;
     if (!value) begin
       decimator.clear();
       pacer.start_run();
+      excision.reset();
       foreach (pending[i])
         if (pending[i].conditioned_done) begin
           pending[i].timing_wait = 0;
@@ -213,12 +218,20 @@ class rbl_signal_model;
     pacer.blank_length = value;
   endfunction
 
+  // Path delay in ticks from the modulator input to the decimator output, with the excision delay line
+  static function real decimator_delay_ticks();
+    return (3999.0 + real'(CicDecimation * rbl_excision_model::Depth)) / 512.0;
+  endfunction
+
   // Take one captured modulator bit per lead. Call set_run, the register
   // setters and reset(1) of the same clock cycle first, because the units
   // sample them in the capture cycle.
   function void push_bits(logic [NumLeads-1:0] bits, logic [NumLeads-1:0] lead_off);
     pending_t entry;
     bit cic_ready;
+    bit tick_ready;
+    bit marked = 1'b0;
+    longint delayed[NumLeads];
 
     quality.push_bit(bits);
 
@@ -243,8 +256,16 @@ class rbl_signal_model;
 
     if (!run) return;
 
-    // Decimate
-    if (decimator.push(bits, cic_ready)) begin
+    // Decimate, with the pacer detector and excision between the CIC and the FIR stages
+    tick_ready = decimator.push(bits, cic_ready);
+    if (cic_ready) begin
+      marked = pacer.push(decimator.cic_value, timebase, last_usable);
+      excision.mains_60 = cond.mains_60();
+      excision.push(decimator.cic_value, last_usable, pacer.span_open, pacer.span_close, pacer.span_onset,
+                    pacer.span_edge, delayed);
+      tick_ready = decimator.push_fir(delayed);
+    end
+    if (tick_ready) begin
       entry.sample.sample = {decimator.sample[2], decimator.sample[1], decimator.sample[0]};
       entry.sample.saturated = decimator.saturated;
       entry.wait_bits = StrobeBits;
@@ -257,7 +278,7 @@ class rbl_signal_model;
     end
 
     // Pacer detector at the CIC strobe, with the timebase and usable leads of that cycle
-    if (cic_ready && pacer.push(decimator.cic_value, timebase, last_usable)) begin
+    if (marked) begin
       mark_queue.push_back(pacer.marks.pop_front());
       blank_queue.push_back(pacer.blanks.pop_front());
       qrs.set_window(pacer.window);

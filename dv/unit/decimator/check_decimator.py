@@ -9,9 +9,13 @@ import tempfile
 
 import numpy as np
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from excision_model import Excision  # noqa: E402
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 LEADS = 3
 CIC_LATENCY = 2
+DELAY_SAMPLES = 64
 TICK_LATENCY = 288
 TIMING_OFFSET = 68
 TIMING_TAPS = 21
@@ -75,14 +79,43 @@ def model(bits, first, second):
     full = np.convolve(x, cic_kernel())[:count]
     cic = full[31::32]
 
-    stage1_sum = np.convolve(cic, np.asarray(first, dtype=np.int64))[:len(cic)]
+    # Delay the FIR input by the excision line, which starts every run with zero words
+    delayed = np.concatenate([np.zeros(DELAY_SAMPLES, dtype=np.int64), cic])[:len(cic)]
+    return (cic,) + fir(delayed, first, second)
+
+
+def fir(delayed, first, second):
+    """Tick samples and flags of one lead from the words leaving the excision line."""
+    stage1_sum = np.convolve(delayed, np.asarray(first, dtype=np.int64))[:len(delayed)]
     stage1 = (stage1_sum[3::4] + (1 << 15)) >> 16
     assert np.all(np.abs(stage1) < (1 << 23)), "stage 1 left 24 bits"
 
     stage2_sum = np.convolve(stage1, np.asarray(second, dtype=np.int64))[:len(stage1)]
     raw = (stage2_sum[3::4] + (1 << 17)) >> 18
     clipped = np.clip(raw, SAMPLE_MIN, SAMPLE_MAX)
-    return cic, clipped, (clipped != raw).astype(int)
+    return clipped, (clipped != raw).astype(int)
+
+
+def excise(run, models, first, second, changes, usable_changes):
+    """Run the logged span messages through the excision model and filter its words instead."""
+    bit_cycles = [cycle for cycle, _ in run["bits"]]
+    spans = {n: (onset, edge) for _, n, onset, edge in run["spans"]}
+    opens = {n for _, n in run["opens"]}
+    excision = Excision()
+    words = []
+    for j in range(len(bit_cycles) // 32):
+        cycle = bit_cycles[32 * j + 31] + CIC_LATENCY
+        values = [int(models[lead][0][j]) for lead in range(LEADS)]
+        words.append(excision.push(values, mains_at(usable_changes, cycle, 7), j in opens, spans.get(j),
+                                   mains_at(changes, cycle)))
+    print(f"excision: {excision.counts['spans']} spans, {excision.counts['tails']} tails, "
+          f"{excision.counts['kept']} kept, {excision.counts['rejected']} rejected, "
+          f"{excision.counts['early']} measured at a close")
+    result = []
+    for lead in range(LEADS):
+        delayed = np.array([w[lead] for w in words], dtype=np.int64)
+        result.append((models[lead][0],) + fir(delayed, first, second))
+    return result, excision.counts
 
 
 def timing_model(ticks, mains, timing_sets):
@@ -97,9 +130,8 @@ def timing_model(ticks, mains, timing_sets):
     return out
 
 
-def mains_at(changes, cycle):
+def mains_at(changes, cycle, value=0):
     """Setting the design saw in a cycle, from the logged changes."""
-    value = 0
     for when, setting in changes:
         if when > cycle:
             break
@@ -109,9 +141,10 @@ def mains_at(changes, cycle):
 
 def parse(path):
     runs = []
-    current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}}
+    current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}, "spans": [], "opens": []}
     params = {}
     changes = []
+    usable_changes = []
     name = ""
     with open(path, encoding="ascii") as handle:
         for line in handle:
@@ -126,6 +159,12 @@ def parse(path):
                 current["params"][int(field[1])] = params[int(field[1])]
             elif tag == "M":
                 changes.append((int(field[1]), int(field[2])))
+            elif tag == "V":
+                usable_changes.append((int(field[1]), int(field[2])))
+            elif tag == "X":
+                current["spans"].append(tuple(int(v) for v in field[1:5]))
+            elif tag == "O":
+                current["opens"].append((int(field[1]), int(field[2])))
             elif tag == "U":
                 current["timing"].append((int(field[1]), [int(v) for v in field[2:5]],
                                           int(field[5])))
@@ -139,15 +178,21 @@ def parse(path):
             elif tag == "E":
                 current["end"] = int(field[1])
                 runs.append(current)
-                current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}}
-    return name, params, runs, changes
+                current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}, "spans": [],
+                           "opens": []}
+    return name, params, runs, changes, usable_changes
 
 
-def check_run(index, run, first, second, timing_sets, changes):
+def check_run(index, run, first, second, timing_sets, changes, usable_changes, name=""):
     errors = 0
     bit_cycles = [cycle for cycle, _ in run["bits"]]
     lead_bits = [[(word >> lead) & 1 for _, word in run["bits"]] for lead in range(LEADS)]
     models = [model(bits, first, second) for bits in lead_bits]
+    if name == "excision":
+        models, counts = excise(run, models, first, second, changes, usable_changes)
+        if counts["spans"] == 0 or counts["tails"] == 0:
+            print(f"run {index}: nothing was excised")
+            errors += 1
 
     # CIC samples
     expected_cic = []
@@ -323,12 +368,12 @@ def main():
             print("a timing set is not symmetric with a sum of 2^20")
             errors += 1
 
-    name, params, runs, changes = parse(log)
+    name, params, runs, changes, usable_changes = parse(log)
     if not runs:
         print("no runs in the log")
         errors += 1
     for index, run in enumerate(runs):
-        errors += check_run(index, run, first, second, (timing50, timing60), changes)
+        errors += check_run(index, run, first, second, (timing50, timing60), changes, usable_changes, name)
     if name in ("sine", "stopband") and runs:
         errors += check_response(name, params, runs[0])
     if name == "timing_impulse" and runs:

@@ -17,8 +17,18 @@ module tb_decimator;
     KindZeros,
     KindRandom,
     KindCoin,
-    KindPulse
+    KindPulse,
+    KindPaced
   } kind_e;
+
+  typedef struct {
+    int onset;
+    int width;
+    real size[NumLeads];
+    real overshoot[NumLeads];
+    real tau;
+    int decision;
+  } pulse_t;
 
   logic clk;
   logic rst_n;
@@ -37,6 +47,9 @@ module tb_decimator;
   logic timing_valid;
   sample_t [NumLeads-1:0] timing;
   logic timing_mains_60;
+  logic [NumLeads-1:0] usable;
+  logic [NumLeads-1:0] usable_logged;
+  pacer_span_t span;
 
   rbl_decimator #(
       .Cfg(DefaultCfg)
@@ -54,6 +67,8 @@ module tb_decimator;
       .sample_valid_o   (sample_valid),
       .sample_o         (sample),
       .mains_60_i       (mains_60),
+      .usable_i         (usable),
+      .span_i           (span),
       .timing_valid_o   (timing_valid),
       .timing_o         (timing),
       .timing_mains_60_o(timing_mains_60)
@@ -104,12 +119,64 @@ module tb_decimator;
     return int'(value);
   endfunction
 
+  // Paced pulses of the excision test, in CIC samples of the run, and the span messages they get
+  pulse_t pulses[$];
+  longint run_first_bit = -1;
+  int run_samples;
+
+  // Level of the paced stimulus at a CIC sample position of the run: mains, then every pulse with its overshoot
+  function automatic real paced_level(int lead, real position);
+    real value = 0.002 * $sin(2.0 * Pi * 50.0 * position / 16_000.0) + 0.01 * real'(lead);
+    foreach (pulses[p]) begin
+      real start = real'(pulses[p].onset);
+      real stop = start + real'(pulses[p].width);
+      if (position >= start && position < stop) value += pulses[p].size[lead];
+      else if (position >= stop && position < stop + 16.0 * pulses[p].tau)
+        value += pulses[p].overshoot[lead] * $exp(-(position - stop) / pulses[p].tau);
+    end
+    return value;
+  endfunction
+
+  // Drive the span message in the cycle after each accepted CIC strobe, as the pacer detector does: the
+  // open strobe two samples after the onset, the close at the pulse's decision with the last edge. A close
+  // sets the onset field after any open of the same sample.
+  always @(posedge clk) begin
+    span <= '0;
+    if (!rst_n || clear || !run) begin
+      run_samples <= 0;
+    end else if (cic_valid) begin
+      foreach (pulses[p])
+        if (run_samples == pulses[p].onset + 2) begin
+          span.open <= 1'b1;
+          span.onset <= span_index_t'(pulses[p].onset);
+          $fdisplay(log_file, "O %0d %0d", cycle, run_samples);
+        end
+      foreach (pulses[p])
+        if (run_samples == pulses[p].onset + pulses[p].decision) begin
+          span.close <= 1'b1;
+          span.onset <= span_index_t'(pulses[p].onset);
+          span.last_edge <= span_index_t'(pulses[p].onset + pulses[p].width + 1);
+          $fdisplay(log_file, "X %0d %0d %0d %0d", cycle, run_samples, pulses[p].onset, pulses[p].onset + pulses[p].width + 1);
+        end
+      run_samples <= run_samples + 1;
+    end
+  end
+
+  // Log the usable flags as the design samples them
+  always @(posedge clk) begin
+    if (usable !== usable_logged) begin
+      $fdisplay(log_file, "V %0d %0d", cycle, usable);
+      usable_logged <= usable;
+    end
+  end
+
   // Produce the next modulator input of a lead
   function automatic real stimulus(int lead, longint bit_index);
     real time_s;
     real value;
     time_s = real'(bit_index) / ModRate;
     case (kind[lead])
+      KindPaced: value = (run_first_bit < 0) ? 0.0 : paced_level(lead, real'(bit_index - run_first_bit) / 32.0);
       KindSine:  value = amplitude[lead] * $sin(2.0 * Pi * frequency[lead] * time_s);
       KindOnes:  value = 1.0;
       KindZeros: value = -1.0;
@@ -188,6 +255,7 @@ module tb_decimator;
       end
       if (run && !clear) begin
         $fdisplay(log_file, "B %0d %0d", cycle, mod_bit);
+        if (run_first_bit < 0) run_first_bit = mod_bit_count;
       end
     end
   end
@@ -402,6 +470,8 @@ module tb_decimator;
     driven_valid = 1'b0;
     mains_60 = 1'b0;
     mains_logged = 1'bx;
+    usable = '1;
+    usable_logged = 'x;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "sine";
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
@@ -530,6 +600,41 @@ module tb_decimator;
         wait_ticks(40);
         switch_mains(1'b0, 67);
         wait_ticks(40);
+      end
+      "excision": begin
+        // Paced pulses with overshoots, pairs close enough for a measurement at the next close, a
+        // railed lead, an unusable lead and a mains change, with span messages as the pacer gives them
+        for (int onset = 900; onset < 15000; onset += $urandom_range(1200, 2000)) begin
+          pulse_t pulse;
+          pulse.onset = onset;
+          pulse.width = $urandom_range(2, 30);
+          pulse.tau = real'($urandom_range(8, 320));
+          pulse.decision = 40;
+          foreach (pulse.size[lead]) begin
+            pulse.size[lead] = real'($urandom_range(20, 300)) / 1000.0 * (($urandom_range(1) == 0) ? 1.0 : -1.0);
+            pulse.overshoot[lead] = -pulse.size[lead] * real'($urandom_range(0, 25)) / 100.0;
+          end
+          if ($urandom_range(3) == 0) pulse.size[2] = 0.9;
+          pulses.push_back(pulse);
+
+          // Follow some pulses by a short one decided early, as at a small longest width, so that its close
+          // comes while the first pulse's decay is still pending
+          if ($urandom_range(2) == 0) begin
+            pulse.onset = onset + pulse.width + $urandom_range(12, 30);
+            pulse.width = $urandom_range(2, 4);
+            pulse.decision = 10;
+            pulses.push_back(pulse);
+          end
+        end
+        foreach (pulses[p]) $fdisplay(log_file, "Q %0d %0d", pulses[p].onset, pulses[p].width);
+        for (int lead = 0; lead < NumLeads; lead++) set_lead(lead, KindPaced, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(500);
+        usable <= 3'b101;
+        wait_ticks(60);
+        usable <= 3'b111;
+        switch_mains(1'b1, 700);
+        wait_ticks(420);
       end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);

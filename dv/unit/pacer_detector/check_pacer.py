@@ -14,9 +14,10 @@ GATHER = 3
 SETTLE = 4
 WIDTH_LIMIT = 40
 RUN_LIMIT = WIDTH_LIMIT + 1
-BLANK_START = 3
+BLANK_START = 7
 TIMING_EXTRA = 20
-MERGE = 5
+MERGE = 9
+SPAN_INDEX = 128
 NOISE_MULTIPLE = 7
 SHORT_SHIFT = 5
 SHORT_WIDTH = 25
@@ -52,6 +53,7 @@ class Model:
         self.drops = []
         self.reloads = 0
         self.disabled = []
+        self.spans = []
         self.restart()
 
     def restart(self):
@@ -74,6 +76,7 @@ class Model:
         self.gather = 0
         self.gather_leads = 0
         self.gather_onset = None
+        self.last_edge = 0
 
     def clear(self):
         self.count = 0
@@ -96,6 +99,7 @@ class Model:
         hits = []
         railed = 0
         returns = 0
+        steep = False
         armed = list(self.armed)
         for lead in range(LEADS):
             value = values[lead]
@@ -113,6 +117,8 @@ class Model:
             near_rail = sign != 0 or self.rail_sign[lead] != 0
             rises = not inside_run and difference > lead_threshold
             falls = not inside_run and difference < -lead_threshold
+            if enable and (lead_enable >> lead) & 1 and (usable >> lead) & 1 and (rises or falls or sign != 0):
+                steep = True
             if sign != 0:
                 railed |= 1 << lead
             if self.rail_sign[lead] != 0 and sign != self.rail_sign[lead]:
@@ -196,6 +202,13 @@ class Model:
                 if self.gather_onset is None or self.onset[lead][2] < self.gather_onset[2]:
                     self.gather_onset = self.onset[lead]
 
+        # Open the span on the first hit, and move its last edge while the mark is open
+        if self.mark_open and self.gather == 1:
+            self.spans.append(("O", number, self.gather_onset[2] % SPAN_INDEX))
+            self.last_edge = number
+        elif self.mark_open and steep:
+            self.last_edge = number
+
         # Decide the mark once the longest width and the settling have passed its onset
         if not (self.mark_open and self.gather >= GATHER
                 and number - self.gather_onset[2] >= w_max + SETTLE):
@@ -211,6 +224,7 @@ class Model:
             self.drops.append((self.gather_onset[2], number))
             return None
         onset_tick, onset_phase, onset_number = self.gather_onset
+        self.spans.append(("X", number, onset_number % SPAN_INDEX, self.last_edge % SPAN_INDEX))
         length = max(1, blank_length)
         first = (onset_tick + BLANK_START) & MASK48
         last = (first + length - 1) & MASK48
@@ -241,7 +255,7 @@ def parse(path):
             tag = field[0]
             if tag == "N":
                 name = field[1]
-            elif tag in ("S", "K", "W", "P", "B", "L", "R", "C", "E"):
+            elif tag in ("S", "K", "W", "P", "B", "L", "R", "C", "E", "O", "X"):
                 entries.append((tag, field[1:]))
     return name, entries
 
@@ -257,6 +271,7 @@ def main():
     model = Model()
     expected_marks = []
     expected_windows = []
+    expected_spans = []
     stamp_to_sample = {}
     cycle_to_sample = {}
     samples = 0
@@ -273,7 +288,10 @@ def main():
             cycle, number, tick = values[0], values[1], values[2]
             stamp_to_sample[(tick, model.phase)] = number
             cycle_to_sample[cycle] = number
+            spans_before = len(model.spans)
             result = model.sample(tick, values[3:6], *values[6:13])
+            for span in model.spans[spans_before:]:
+                expected_spans.append((span[0], cycle + 1) + span[2:])
             samples += 1
             if not values[8]:
                 previous_onset = None
@@ -309,6 +327,21 @@ def main():
         if want != got:
             print(f"window: got {got}, expected {want}")
             errors += 1
+
+    # Span messages to the excision unit: the open strobe at the first hit and the close strobe with the mark
+    got_spans = [(tag, int(field[0])) + tuple(int(v) for v in field[1:]) for tag, field in entries
+                 if tag in ("O", "X")]
+    opens = sum(1 for span in expected_spans if span[0] == "O")
+    print(f"model opened {opens} spans and closed {len(expected_spans) - opens}, design gave {len(got_spans)} "
+          f"span strobes")
+    if len(got_spans) != len(expected_spans):
+        print(f"design gave {len(got_spans)} span strobes, model {len(expected_spans)}")
+        errors += 1
+    for want, got in zip(expected_spans, got_spans):
+        if want != got:
+            print(f"span: got {got}, expected {want}")
+            errors += 1
+
     for mark, window in zip(got_marks, got_windows):
         print(f"mark at cycle {mark[0]}: tick {mark[1]} phase {mark[2]} leads {mark[3]:03b} "
               f"count {mark[4]}, energy window {window[1]} to {window[2]}, "

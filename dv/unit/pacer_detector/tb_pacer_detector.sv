@@ -62,6 +62,7 @@ module tb_pacer_detector;
   logic blank_valid;
   blank_t blank;
   logic [31:0] count;
+  pacer_span_t span;
 
   rbl_pacer_detector #(
       .Cfg(DefaultCfg)
@@ -84,7 +85,8 @@ module tb_pacer_detector;
       .mark_o           (mark),
       .blank_valid_o    (blank_valid),
       .blank_o          (blank),
-      .count_o          (count)
+      .count_o          (count),
+      .span_o           (span)
   );
 
   initial clk = 1'b0;
@@ -473,7 +475,13 @@ module tb_pacer_detector;
       $fdisplay(log_file, "W %0d %0d %0d %0d %0d", cycle, blank.energy.first, blank.energy.last,
                 blank.timing.first, blank.timing.last);
     end
-    if (rst_n && $isunknown({mark_valid, blank_valid, count})) begin
+    if (rst_n && span.open) $fdisplay(log_file, "O %0d %0d", cycle, span.onset);
+    if (rst_n && span.close) $fdisplay(log_file, "X %0d %0d %0d", cycle, span.onset, span.last_edge);
+    if (rst_n && (span.close !== mark_valid)) begin
+      $display("%0d: span close %b with mark_valid_o %b", cycle, span.close, mark_valid);
+      errors++;
+    end
+    if (rst_n && $isunknown({mark_valid, blank_valid, count, span.open, span.close})) begin
       $display("%0d: unknown output bits", cycle);
       errors++;
     end

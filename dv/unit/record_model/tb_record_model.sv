@@ -12,6 +12,7 @@ package rbl_record_model_test_pkg;
   `include "rbl_quality_model.svh"
   `include "rbl_qrs_model.svh"
   `include "rbl_pacer_model.svh"
+  `include "rbl_excision_model.svh"
   `include "rbl_signal_model.svh"
   `include "rbl_lifting_model.svh"
   `include "rbl_feature_model.svh"

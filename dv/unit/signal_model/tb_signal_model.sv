@@ -12,6 +12,7 @@ module tb_signal_model;
   `include "rbl_quality_model.svh"
   `include "rbl_qrs_model.svh"
   `include "rbl_pacer_model.svh"
+  `include "rbl_excision_model.svh"
   `include "rbl_signal_model.svh"
   `include "rbl_cond_reference.svh"
 
@@ -950,6 +951,153 @@ module tb_signal_model;
   endtask
 
   // Pacer detector rules on hand-built CIC samples
+  // Excision model on CIC samples: an exact delay without marks, then a pulse with an overshoot
+  task automatic test_excision();
+    rbl_excision_model excision = new();
+    longint value[NumLeads];
+    longint delayed[NumLeads];
+    longint history[$];
+    longint overshoot = 72820;
+    longint worst = 0;
+    int worst_sample = 0;
+    int mismatches = 0;
+
+    $display("excision: delay of %0d samples without marks", excision.Depth);
+    for (int n = 0; n < 400; n++) begin
+      foreach (value[lead]) value[lead] = longint'((n * 7919 + lead * 104729) % 400000) - 200000;
+      history.push_back(value[0]);
+      excision.push(value, '1, 1'b0, 1'b0, 0, 0, delayed);
+      if (delayed[0] != ((n >= excision.Depth) ? history[n-excision.Depth] : 0)) mismatches++;
+    end
+    check(mismatches == 0, $sformatf("excision: %0d words differ from the delayed input", mismatches));
+
+    // Check the table ends against the formulas
+    check(excision.factor[0] == longint'($floor($exp(-1.0 / 32.0) * 262144.0 + 0.5)) &&
+          excision.factor[63] == longint'($floor($exp(-1.0 / 2048.0) * 262144.0 + 0.5)),
+          $sformatf("excision: factors %0d and %0d", excision.factor[0], excision.factor[63]));
+    check(excision.sine[0] == 0 && excision.sine[400] == 32767 && excision.sine[800] == 0 && excision.sine[1200] == -32767,
+          "excision: sine quarter points");
+    foreach (excision.ratio_bound[g, j])
+      if (j > 0) check(excision.ratio_bound[g][j] > excision.ratio_bound[g][j-1], "excision: ratio bounds rise");
+
+    // A 40 mV, 1 ms pulse at samples 100 to 115 with a -10 mV overshoot of 4 ms (64 samples), marked with
+    // its onset at 100 and its last edge at 116, on a flat baseline of 1,000 LSB
+    $display("excision: 40 mV, 1 ms pulse with a -10 mV overshoot of 4 ms");
+    excision = new();
+    history.delete();
+    for (int n = 0; n < 1200; n++) begin
+      real level = 1000.0;
+      if (n >= 100 && n < 116) level += 291280.0;
+      if (n >= 116) level -= real'(overshoot) * $exp(-real'(n - 116) / 64.0);
+      foreach (value[lead]) value[lead] = longint'($floor(level + 0.5));
+      excision.push(value, '1, n == 106, n == 100 + 36 + 4, 100, 116, delayed);
+      if (n >= excision.Depth) begin
+        longint error = delayed[0] - 1000;
+        if (error < 0) error = -error;
+        if (error > worst) begin
+          worst = error;
+          worst_sample = n - excision.Depth;
+        end
+      end
+    end
+    $display("excision: %0d spans, %0d tails, table index %0d, largest error %0d LSB at sample %0d", excision.spans,
+             excision.tails, excision.last_index[0], worst, worst_sample);
+    check(excision.spans == 1 && excision.tails == 3, "excision: one span and a tail on every lead");
+    check(worst * 50 < overshoot, $sformatf("excision: error %0d LSB above 2 %% of the overshoot", worst));
+
+    excision_record();
+  endtask
+
+  // Log a long record of pulses, pairs, overshoots, mains, a setting change and an unusable lead, with the
+  // model's output, for the independent recomputation in dv/unit/decimator/check_excision_model.py
+  task automatic excision_record();
+    rbl_excision_model excision = new();
+    longint value[NumLeads];
+    longint delayed[NumLeads];
+    string outdir;
+    int log_file;
+    int next_pulse = 1000;
+    int onset = -1;
+    int width = 0;
+    int second_width = 0;
+    real size[NumLeads];
+    real overshoot[NumLeads];
+    real tau = 64.0;
+    int pulse_end = -1000000;
+    int pair_at = -1;
+    int open_at[$];
+    int close_at[$];
+    int close_onset[$];
+    int close_edge[$];
+    logic [NumLeads-1:0] usable;
+
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    log_file = $fopen({outdir, "/excision.log"}, "w");
+    check(log_file != 0, "excision: cannot open the record log");
+    if (log_file == 0) return;
+    $display("excision: record of 60,000 samples in %s/excision.log", outdir);
+    for (int n = 0; n < 60000; n++) begin
+      bit open_strobe = 1'b0;
+      bit close_strobe = 1'b0;
+      bit mains_60 = (n >= 30000);
+
+      // Start a pulse, sometimes a second one shortly after the last
+      if (n == next_pulse || n == pair_at) begin
+        onset = n;
+        width = $urandom_range(2, 30);
+        second_width = ($urandom_range(3) == 0) ? $urandom_range(2, 9) : 0;
+        tau = real'($urandom_range(16, 1600));
+        foreach (size[lead]) begin
+          size[lead] = real'($urandom_range(20, 300)) * 7282.0 * (($urandom_range(1) == 0) ? 1.0 : -1.0);
+          if (lead == 2 && $urandom_range(1) == 0) size[lead] = size[lead] * 0.05;
+          overshoot[lead] = ($urandom_range(3) == 0) ? 0.0 : -size[lead] * real'($urandom_range(1, 25)) / 100.0;
+          if ($urandom_range(4) == 0) overshoot[lead] = -overshoot[lead];
+        end
+        pulse_end = onset + width + second_width;
+        open_at.push_back(onset + width + 1);
+        close_at.push_back(onset + 40);
+        close_onset.push_back(onset);
+        close_edge.push_back(pulse_end + 1);
+        if (n == next_pulse) begin
+          pair_at = ($urandom_range(1) == 0) ? n + (($urandom_range(2) != 0) ? $urandom_range(16, 44) : $urandom_range(64, 1280)) : -1;
+          next_pulse = n + $urandom_range(1600, 4000);
+          if (pair_at >= next_pulse - 200) pair_at = -1;
+        end
+      end
+      if (open_at.size() != 0 && n == open_at[0]) begin
+        open_strobe = 1'b1;
+        void'(open_at.pop_front());
+      end
+      if (close_at.size() != 0 && n == close_at[0]) begin
+        close_strobe = 1'b1;
+        void'(close_at.pop_front());
+      end
+      usable = (n >= 20000 && n < 24000) ? 3'b101 : 3'b111;
+
+      foreach (value[lead]) begin
+        real level = 2200.0 * $sin(6.283185307179586 * (mains_60 ? 60.0 : 50.0) * real'(n) / 16000.0) + 300.0 * real'(lead);
+        if (onset >= 0 && n >= onset && n < onset + width) level += size[lead];
+        else if (onset >= 0 && n >= onset + width && n < pulse_end) level -= size[lead];
+        else if (onset >= 0 && n >= pulse_end) level += overshoot[lead] * $exp(-real'(n - pulse_end) / tau);
+        level += real'($urandom_range(400)) - 200.0;
+        if (level > 1048576.0) level = 1048576.0;
+        if (level < -1048576.0) level = -1048576.0;
+        value[lead] = longint'($floor(level));
+      end
+      excision.mains_60 = mains_60;
+      begin
+        int span_onset = close_strobe ? close_onset.pop_front() : 0;
+        int span_edge = close_strobe ? close_edge.pop_front() : 0;
+        excision.push(value, usable, open_strobe, close_strobe, span_onset, span_edge, delayed);
+        $fdisplay(log_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", n, value[0], value[1], value[2], usable,
+                  open_strobe, close_strobe, span_onset, span_edge, mains_60, delayed[0], delayed[1], delayed[2]);
+      end
+    end
+    $fclose(log_file);
+    $display("excision: %0d spans, %0d tails, %0d kept, %0d rejected, %0d early, %0d cleared", excision.spans,
+             excision.tails, excision.kept_tails, excision.rejected, excision.early, excision.cleared);
+  endtask
+
   task automatic test_pacer();
     rbl_pacer_model pacer;
     longint value[NumLeads];
@@ -965,10 +1113,13 @@ module tb_signal_model;
     if (pacer.marks.size() == 1) begin
       check(pacer.marks[0].tick == 1006 && pacer.marks[0].phase == 4 && pacer.marks[0].leads == 3'b001,
             $sformatf("pacer: mark tick %0d phase %0d leads %b", pacer.marks[0].tick, pacer.marks[0].phase, pacer.marks[0].leads));
-      check(pacer.blanks[0].energy.first == 1009 && pacer.blanks[0].energy.last == 1032 &&
-            pacer.blanks[0].timing.first == 1009 && pacer.blanks[0].timing.last == 1052, "pacer: blanking window");
+      check(pacer.blanks[0].energy.first == 1013 && pacer.blanks[0].energy.last == 1036 &&
+            pacer.blanks[0].timing.first == 1013 && pacer.blanks[0].timing.last == 1056, "pacer: blanking window");
     end
     check(pacer.count == 1, "pacer: count");
+    check(pacer.open_onset == 100 && pacer.span_onset == 100 && pacer.span_edge == 105, $sformatf(
+          "pacer: span opened at onset %0d, closed with onset %0d and last edge %0d", pacer.open_onset, pacer.span_onset,
+          pacer.span_edge));
 
     // Guard at the start of a run, and a slope too small
     pacer = new();
@@ -1003,7 +1154,7 @@ module tb_signal_model;
     pacer = new();
     check(run_pulses(pacer, '{100, 154}, '{5, 5}, 5000, 3'b001, 3'b111, 300) == 2, "pacer: pulse after the hold");
     if (pacer.blanks.size() == 2)
-      check(pacer.blanks[1].energy.first == 1009 && pacer.blanks[1].energy.last == 1035, $sformatf(
+      check(pacer.blanks[1].energy.first == 1013 && pacer.blanks[1].energy.last == 1039, $sformatf(
             "pacer: overlapping window extended to %0d..%0d", pacer.blanks[1].energy.first, pacer.blanks[1].energy.last));
 
     // Leads of a gather, earliest onset
@@ -1027,8 +1178,10 @@ module tb_signal_model;
             pacer.marks[1].phase == 4 && pacer.marks[1].leads == 3'b001, $sformatf(
             "pacer: railed marks at tick %0d phase %0d and tick %0d phase %0d", pacer.marks[0].tick,
             pacer.marks[0].phase, pacer.marks[1].tick, pacer.marks[1].phase));
-      check(pacer.blanks[1].energy.first == 1009 && pacer.blanks[1].energy.last == 1037 &&
-            pacer.blanks[1].timing.first == 1009 && pacer.blanks[1].timing.last == 1057, "pacer: railed windows merged");
+      check(pacer.blanks[1].energy.first == 1013 && pacer.blanks[1].energy.last == 1041 &&
+            pacer.blanks[1].timing.first == 1013 && pacer.blanks[1].timing.last == 1061, "pacer: railed windows merged");
+      check(pacer.span_onset == 180 && pacer.span_edge == 185, $sformatf("pacer: railed span onset %0d, last edge %0d",
+            pacer.span_onset, pacer.span_edge));
     end
     pacer = new();
     check(run_pulses(pacer, '{100, 180}, '{5, 5}, 510000, 3'b001, 3'b111, 300) == 2, "pacer: pulse just below the rail");
@@ -1315,6 +1468,7 @@ module tb_signal_model;
     if (test_name == "apb" || test_name == "all") test_apb();
     if (test_name == "timing_branch" || test_name == "all") test_timing_branch();
     if (test_name == "pacer" || test_name == "all") test_pacer();
+    if (test_name == "excision" || test_name == "all") test_excision();
     if (test_name == "ecg_mixed" || test_name == "all") test_ecg_mixed();
     if (test_name == "pacer_chain") test_pacer_chain();
 

@@ -1,5 +1,6 @@
 +incdir+dv/env
 +incdir+dv/model
++incdir+dv/unit/signal_model
 rtl/rbl_fir_table.sv
 rtl/rbl_cic.sv
 rtl/rbl_fir_engine.sv

@@ -11,6 +11,7 @@ module tb_signal_path;
   `include "rbl_quality_model.svh"
   `include "rbl_qrs_model.svh"
   `include "rbl_pacer_model.svh"
+  `include "rbl_excision_model.svh"
   `include "rbl_signal_model.svh"
 
   localparam real BitPeriod = 1.0 / 512000.0;
@@ -78,6 +79,7 @@ module tb_signal_path;
   logic tick_valid;
   tick_bus_t tick;
   logic [NumLeads-1:0] usable;
+  pacer_span_t span;
   logic [NumLeads-1:0] restore;
   logic [NumLeads-1:0][7:0] restore_count;
   logic [NumLeads-1:0] joined;
@@ -104,6 +106,8 @@ module tb_signal_path;
     .sample_valid_o (dec_valid),
     .sample_o       (dec_sample),
     .mains_60_i       (mains_60),
+    .usable_i         (usable),
+    .span_i           (span),
     .timing_valid_o   (timing_valid),
     .timing_o         (timing_sample),
     .timing_mains_60_o(timing_mains_60)
@@ -171,7 +175,8 @@ module tb_signal_path;
     .mark_o           (mark),
     .blank_valid_o    (blank_valid),
     .blank_o          (blank),
-    .count_o          (pacer_count)
+    .count_o          (pacer_count),
+    .span_o           (span)
   );
 
   rbl_qrs_detector u_qrs_detector (
@@ -440,7 +445,9 @@ module tb_signal_path;
       end
       if (!mark_valid) fail("pacer window", "blank_valid_o without mark_valid_o");
     end
-    if (pacer_count !== 32'(count_expected)) fail("pacer count", $sformatf("expected %0d, got %0d", count_expected, pacer_count));
+    // Skip the count in a clear cycle, because count_o drops to zero in the cycle after clear_i
+    if (!clear && pacer_count !== 32'(count_expected))
+      fail("pacer count", $sformatf("expected %0d, got %0d", count_expected, pacer_count));
 
     // Fiducials and watermark, in the output cycle 28 after the decision tick
     if (fiducial_valid) begin
@@ -521,6 +528,11 @@ module tb_signal_path;
     fiducial_log.push_back(fiducial);
   end
 
+  // Spike-free copy of the record through the same model, for the residual of excision
+  rbl_signal_model reference;
+  tick_t reference_ticks[$];
+  rbl_modulator reference_modulators[NumLeads];
+
   // Feed the model bit by bit from the source and keep its fiducials, marks and windows for scoring.
   // Two bits reach the capture before RUN, as on the design, so the decimator phase is the same.
   task automatic run_model_alone(real seconds, logic [6:0] start_select);
@@ -534,6 +546,13 @@ module tb_signal_path;
       model.set_cond_select(start_select);
       model.commit();
     end
+    if (reference != null) begin
+      reference.quality_on_strobe = 1'b0;
+      if (start_select != 7'h01) begin
+        reference.set_cond_select(start_select);
+        reference.commit();
+      end
+    end
     for (longint n = 0; n < total; n++) begin
       real time_s = n * BitPeriod;
       source.sample(time_s, value);
@@ -541,6 +560,23 @@ module tb_signal_path;
       foreach (off[lead]) off[lead] = source.lead_off(lead, time_s);
       if (n == 2) model.set_run(1'b1);
       model.push_bits(bits, off);
+
+      // Same record without its spikes
+      if (reference != null) begin
+        logic [NumLeads-1:0] clean_bits;
+        source.spikes_off = 1'b1;
+        source.sample(time_s, value);
+        source.spikes_off = 1'b0;
+        foreach (reference_modulators[lead]) clean_bits[lead] = reference_modulators[lead].step(value[lead]);
+        if (n == 2) reference.set_run(1'b1);
+        reference.push_bits(clean_bits, off);
+        while (reference.fiducial_queue.size() != 0) begin
+          fiducial_t clean = reference.fiducial_queue.pop_front();
+          reference_ticks.push_back(clean.tick);
+        end
+        while (reference.mark_queue.size() != 0) void'(reference.mark_queue.pop_front());
+        while (reference.blank_queue.size() != 0) void'(reference.blank_queue.pop_front());
+      end
 
       // Move the results to the logs the scoring reads
       while (model.fiducial_queue.size() != 0) begin
@@ -770,6 +806,8 @@ module tb_signal_path;
     end
   endfunction
 
+  `include "tb_signal_path_paced.svh"
+
   initial begin
     string test_name;
     real seconds = 12.0;
@@ -801,6 +839,10 @@ module tb_signal_path;
     model.set_pacer_width(pacer_width_min, pacer_width_max);
     model.set_pacer_blank(pacer_blank);
 
+    // Run limit and window length of paced records
+    if ($value$plusargs("run_limit=%d", run_limit)) model.set_run_limit(run_limit);
+    if ($value$plusargs("blank=%d", pacer_blank)) model.set_pacer_blank(pacer_blank);
+
     void'($value$plusargs("trace_from=%d", model.qrs.trace_from));
     void'($value$plusargs("trace_to=%d", model.qrs.trace_to));
 
@@ -809,7 +851,7 @@ module tb_signal_path;
       "lead_off", "quality": ok = source.randomize() with {clean == 0; pacer_permille == 0; fixed_bpm == 60;};
       "detector": ok = source.randomize() with {clean == 0; pacer_permille == 0; fixed_bpm == 30;};
       "rsync", "min_delay", "mains_change": ok = source.randomize() with {r_amplitude_uv inside {[800:2000]};};
-      "paced": ok = source.randomize() with {fixed_bpm == 0; mean_rr_ms inside {[500:750]};};
+      "paced", "excision", "paced_sweep": ok = source.randomize() with {fixed_bpm == 0; mean_rr_ms inside {[500:750]};};
       "pacer_false": ok = source.randomize() with {fixed_bpm == 0; mean_rr_ms inside {[500:1000]};};
       default: ok = source.randomize() with {clean == 1;};
     endcase
@@ -830,17 +872,7 @@ module tb_signal_path;
     end
 
     // Paced records: captured complexes, spikes that capture nothing, spikes on T waves and in the refractory period
-    if (test_name == "paced") begin
-      source.seed = 32'h5200 + record;
-      listed_noise(record, start_select[1]);
-      source.paced_share = 500;
-      source.no_capture_share = 30;
-      source.on_t_share = 40;
-      source.refractory_share = 40;
-      source.spike_min_uv = 1250.0;
-      source.plan(seconds);
-      source.add_noise_burst(record % 3, seconds * 0.4, seconds * 0.4 + 1.0, 100.0);
-    end
+    if (test_name inside {"paced", "excision"}) plan_paced(record, start_select, seconds);
 
     // No spikes: sharp narrow complexes, muscle noise bursts and lead-off transitions
     if (test_name == "pacer_false") begin
@@ -913,11 +945,24 @@ module tb_signal_path;
       model.set_rsync_width(rsync_width);
     end
 
+    // Sweep the paced records on the model alone
+    if (test_name == "paced_sweep") begin
+      paced_sweep(seconds, check_passed);
+      if (check_passed) $display("TEST PASSED");
+      else $display("TEST FAILED: the paced detection target was missed");
+      $finish;
+    end
+
     // Score the model alone on the same record, with the design held in reset
     if ($test$plusargs("model_only")) begin
+      if ($test$plusargs("residual")) start_reference();
+      if ($test$plusargs("excise_verbose")) model.excision.verbose = 1'b1;
       run_model_alone(seconds, start_select);
+      if (reference != null && !finish_reference(seconds)) check_passed = 1'b0;
       if (test_name == "paced" || test_name == "pacer_false") begin
-        check_passed = score_pacer_test(test_name, seconds);
+        if (!score_pacer_test(test_name, seconds)) check_passed = 1'b0;
+      end else if (test_name == "excision") begin
+        if (!excision_summary(seconds)) check_passed = 1'b0;
       end else begin
         $display("tb_signal_path: the model alone scores only the paced and pacer_false records");
         check_passed = 1'b0;
@@ -1028,6 +1073,24 @@ module tb_signal_path;
         select_filters(start_select);
         run_record(seconds - (cycle - first_bit_cycle) / 8192000.0);
       end
+      "excision": begin
+        real change_s;
+        if ($value$plusargs("clear_s=%f", change_s)) begin
+          run_record(change_s);
+          $display("tb_signal_path: soft reset clear pulse at %.3f s", change_s);
+          clear <= 1'b1;
+          @(posedge clk);
+          clear <= 1'b0;
+          run_record(seconds - change_s);
+        end else if ($value$plusargs("notch_change_s=%f", change_s)) begin
+          run_record(change_s);
+          $display("tb_signal_path: notch setting changed at %.3f s", change_s);
+          select_filters(start_select ^ 7'h02);
+          run_record(seconds - change_s);
+        end else begin
+          run_record(seconds);
+        end
+      end
       default: run_record(seconds);
     endcase
 
@@ -1054,6 +1117,7 @@ module tb_signal_path;
         end
       end
       "paced", "pacer_false": check_passed = score_pacer_test(test_name, seconds);
+      "excision": check_passed = excision_summary(seconds);
       default: ;
     endcase
     if (!check_passed) fail("measurement", "a target was missed, see above");
