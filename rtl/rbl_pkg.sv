@@ -113,8 +113,10 @@ package rbl_pkg;
   // Detector and beat timing, in ticks
   localparam int unsigned ConfirmTicks = 24;
   localparam int unsigned RsyncDelayMin = ConfirmTicks + 1;
-  // Largest D that keeps the R-sync latency under 50 ms with margin for the apex error
-  localparam int unsigned RsyncDelayMax = 29;
+  // Largest D that keeps the R-sync latency under 50 ms with margin for the apex error, counting the
+  // excision delay line in half ticks
+  localparam int unsigned RsyncDelayMax =
+      (84 - 2 * ExcisionDepth / SamplesPerTick - TimingTaps) / 2 - 2;
   localparam int unsigned RsyncWidthMax = 191;
   localparam int unsigned FitHalf = 6;
   localparam int unsigned RefractoryFloor = 198;

@@ -101,7 +101,7 @@
 
 /* Clamp limits */
 #define RBL_RSYNC_DELAY_MIN       25u
-#define RBL_RSYNC_DELAY_MAX       29u
+#define RBL_RSYNC_DELAY_MAX       25u
 #define RBL_RSYNC_WIDTH_MAX       191u
 #define RBL_RSYNC_WIDTH_MIN       1u
 #define RBL_REFRACTORY_MIN        198u

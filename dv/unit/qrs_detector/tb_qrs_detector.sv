@@ -8,7 +8,7 @@ module tb_qrs_detector;
   localparam int unsigned TimingLead = 3;
   localparam int MatchWindow = 100;
   localparam longint LearnScoreGap = 40;
-  localparam longint TopOffset = 72569;
+  localparam longint TopOffset = 72569 + longint'(ExcisionDepth) * 512;
   localparam longint LatencyLimit = 50 * 8192;
 
   typedef struct {

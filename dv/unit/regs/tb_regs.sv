@@ -105,7 +105,7 @@ module tb_regs;
     add("NOISE_THRESHOLD", 12'h06C, AccessRw, 32'h0006_0000, 32'hFFFF_FFFF);
     add("QUALITY", 12'h070, AccessRo, 0, 32'h0);
     add("LEAD_RESTORES", 12'h074, AccessRo, 0, 32'h0);
-    add("RSYNC_DELAY", 12'h080, AccessRw, 25, 32'h3F, 25, 29);
+    add("RSYNC_DELAY", 12'h080, AccessRw, 25, 32'h3F, 25, 25);
     add("RSYNC_WIDTH", 12'h084, AccessRw, 10, 32'hFF, 1, 191);
     add("REFRACTORY", 12'h088, AccessRw, 200, 32'hFFF, 198, 4095);
     add("PAUSE", 12'h08C, AccessRw, 2000, 32'hFFF, 400, 3000);
