@@ -10,6 +10,12 @@ taps, and 4 kHz to 1 kHz with 63 taps that also flattens the passband of the
 CIC and the first stage. The 1 kHz output strobe defines the tick of the whole
 block. The 16 kHz CIC output is also available for the pacer path.
 
+The FIR engine does not read the CIC output directly. Each lead's CIC samples
+pass through a delay line of 64 samples (4.0 ms) in ``rbl_excision``, which
+replaces every marked pacer pulse by a straight line and subtracts its
+decaying overshoot before the affected words leave the line (see Pacer pulse
+excision). Between pulses the line is an exact delay.
+
 A third pass on the same engine feeds the R-sync timing branch. It filters
 each lead's tick samples with a fixed 21-tap linear-phase FIR that rejects
 the mains frequency and its harmonics. The branch has no high-pass and no
@@ -81,6 +87,14 @@ Ports
      - in
      - 1
      - mains setting of the conditioning engine's active bank, 1 for 60 Hz
+   * - ``span_i``
+     - in
+     - ``pacer_span_t``
+     - span message of the pacer detector, valid in the cycle after ``cic_valid_o``
+   * - ``usable_i``
+     - in
+     - ``[NumLeads-1:0]``
+     - the signal quality unit's ``usable_o``, sampled with ``cic_valid_o``
    * - ``timing_valid_o``
      - out
      - 1
@@ -170,6 +184,379 @@ integrators wrap modulo :math:`2^{22}`, which leaves the comb output exact,
 and a 22-bit two's complement value holds :math:`+2^{20}`, so a constant run
 of ones or zeros gives exactly :math:`\pm 2^{20}` and never wraps.
 
+Pacer pulse excision
+--------------------
+
+A pacer pulse rings the FIR stages, the notch and the high-pass for hundreds
+of milliseconds after its blanking window has ended. ``rbl_excision``
+therefore removes each marked pulse from the CIC samples before the FIR
+engine reads them. It keeps the last 64 samples of each lead
+(``ExcisionDepth``), so that it can rewrite the words of a pulse after the
+pacer detector has decided its mark. It replaces the pulse's span by a
+straight line from the clean baseline before it to the settled signal after
+it, measures the overshoot that follows the span and subtracts a decaying
+tail fitted to it. A mains estimate is taken out of every level it compares
+and put back on every word it writes. Excision is always on. Every word is
+final before it leaves the line, so the FIR engine sees a plain delayed read
+and its timing is unchanged.
+
+Every value in this section is an integer and the arithmetic is exact.
+Differences of sample numbers are taken modulo 128 as signed values.
+
+Delay line
+^^^^^^^^^^
+
+Samples are numbered :math:`n = 0, 1, \ldots` from the start of the run, as
+in the pacer detector, and both units pass sample numbers modulo 128. Each
+lead :math:`l` has the words :math:`w_l[j]` of the last 64 samples. When CIC
+sample :math:`n` arrives, the word leaving the line is
+
+.. math::
+
+   d_l[n] = \begin{cases} w_l[n-64] & n \ge 64 \\ 0 & n < 64 \end{cases}
+
+and it goes to the FIR engine with the same strobe. The new word is the CIC
+sample less the running tails of the lead,
+
+.. math::
+
+   w_l[n] = \mathrm{clamp}\Big(c_l[n] - \sum_{s} \rho(V_{l,s})\Big), \qquad
+   \rho(V) = (V + 2^7) \gg 8, \qquad
+   \mathrm{clamp}(x) = \min(\max(x, -2^{20}), 2^{20})
+
+where the sum runs over the lead's two tail slots and :math:`\rho` is taken
+for each slot on its own (see Tails). Every word written to the line, by the
+input or by a correction, is clamped in the same way, so the stage ranges
+under FIR stages still hold. A clamp does not set the saturation flag. Here
+and below :math:`\gg` is an arithmetic right shift.
+
+Each lead's 64 words of 22 bits sit in their own ``rbl_ram_sp`` at address
+:math:`j \bmod 64`, which the wrapper places on a ``fakeram7_128x64`` macro
+(1,408 bits).
+
+Mains tracker
+^^^^^^^^^^^^^
+
+The levels that excision compares carry up to a few hundred microvolts of
+mains, which would bias the line and the overshoot. With :math:`s = 5` at 50
+Hz and :math:`s = 6` at 60 Hz, the phase of sample :math:`j` is
+
+.. math::
+
+   p(j) = (j \cdot s) \bmod 1600
+
+which is exact for 50.000 and 60.000 Hz at 16 kHz. The tracker is not
+specified for other mains frequencies. The sine table has :math:`S[i] =
+\lfloor 32767 \sin(2\pi i / 1600) + 0.5 \rfloor` and is stored as the
+quarter wave :math:`S[0]` to :math:`S[400]`. Each lead has two weights
+:math:`a_l` (cosine) and :math:`b_l` (sine) of 36 bits and a slow mean
+:math:`\mu_l` of 34 bits, all zero at the start of a run. The mains estimate
+of lead :math:`l` at sample :math:`j` with the setting :math:`s` is
+
+.. math::
+
+   \hat m_l(j) = \big(a_l\, S[(p(j) + 400) \bmod 1600] + b_l\, S[p(j)]\big) \gg 27
+
+with the weights as they stand. The tracker learns from the word leaving the
+line. For every strobe :math:`n \ge 64`, after every other step of that
+strobe, with :math:`y = d_l[n]`, :math:`j = n - 64` and :math:`s` from
+``mains_60_i`` at the strobe:
+
+.. math::
+
+   \mu_l &\leftarrow \mu_l + y - (\mu_l \gg 12) \\
+   e &= y - (\mu_l \gg 12) - \hat m_l(j) \\
+   a_l &\leftarrow a_l + \big(e\, S[(p(j)+400) \bmod 1600]\big) \gg 15 \\
+   b_l &\leftarrow b_l + \big(e\, S[p(j)]\big) \gg 15
+
+where :math:`\hat m_l(j)` uses the weights before the update. The weights
+adapt with a time constant of about 0.5 s, and because they learn from the
+excised output, a pulse never enters them. The pulse jobs below use the
+weights as they stand after the update of the previous strobe, and the
+setting :math:`s` that ``mains_60_i`` had at the mark's first hit (the open
+strobe). A span's decay measurement keeps the setting of its span.
+
+Span
+^^^^
+
+The pacer detector sends an open strobe at the first hit of a mark, and a
+close strobe with the onset :math:`o` and the last edge :math:`e` when it
+emits the mark (see the pacer detector's Span message). At a close in sample
+:math:`n`,
+
+.. math::
+
+   B = \max(o, n - 44) - 4, \qquad C = e + 4, \qquad L = C - B
+
+:math:`B` is the last sample that no edge of the pulse reaches
+(``OnsetLead``) and :math:`C` the first sample after the CIC has settled
+from the last edge (``SettleSamples``). The detector decides a mark at most
+44 samples after its onset, so the bound on :math:`o` never acts on its
+marks, and :math:`1 \le L \le 52`. The baseline reaches back to
+:math:`B - 7`, at most 55 samples before the close. All three leads are
+excised at every close, whichever leads hit, because a pulse below the
+threshold on one lead still rings that lead's notch. In the close sample each
+lead takes the baseline sums
+
+.. math::
+
+   S_l = \sum_{k=0}^{7} w_l[B-k], \qquad M_l = \sum_{k=0}^{7} \hat m_l(B-k)
+
+and its baseline at any sample :math:`j` is
+:math:`\beta_l(j) = (S_l \gg 3) + \hat m_l(j) - (M_l \gg 3)`.
+
+Line fill
+^^^^^^^^^
+
+In the first sample :math:`n \ge C`, which is the close sample itself when
+:math:`C` has already arrived, each lead's overshoot is
+
+.. math::
+
+   A_l = w_l[C] - \beta_l(C)
+
+:math:`A_l` is set to 0 when :math:`|A_l| < 256` (``OvershootMin``, about 35
+µV at the output), when :math:`|w_l[C]| \ge 2^{19}` (a railed lead) or when
+``usable_i[l]`` is low at this strobe. With the end points without mains
+:math:`x_0 = w_l[B] - \hat m_l(B)` and :math:`x_1 = w_l[C] - A_l - \hat
+m_l(C)`, for :math:`k = 1` to :math:`L`
+
+.. math::
+
+   w_l[B+k] \leftarrow \mathrm{clamp}\Big(x_0 + \Big\lfloor \frac{(x_1 - x_0)\, k}{L} \Big\rfloor + \hat m_l(B+k)\Big)
+
+The floor is taken towards minus infinity. The word :math:`C` thus becomes
+:math:`w_l[C] - A_l`. The decay measurement of the span is then pending, with
+its start at :math:`C`. An estimate with a model of the modulator and the
+CIC, not a test of this repository, finds that noise alone gives
+:math:`|A_l| \ge 256` on about 39 % of the marks without an overshoot, and
+that about 2 % of them get a tail of about 40 µV.
+
+Decay measurement
+^^^^^^^^^^^^^^^^^
+
+The measurement is made in sample :math:`m = C + 39` with the gap
+:math:`g = 32` (``DecayGap``). A close of the next mark while it is pending
+makes it at once, in the close sample :math:`m`, before the new span's sums.
+The gap is then the largest of 32, 16 and 8 for which :math:`C + g + 7 \le
+B'`, with :math:`B'` the new span's start. An open strobe alone changes
+nothing. For each lead with :math:`A_l \ne 0`,
+
+.. math::
+
+   W_0 = A_l + \sum_{k=0}^{7} \big(w_l[C+k] - \beta_l(C+k)\big), \qquad
+   W_1 = \sum_{k=0}^{7} \big(w_l[C+g+k] - \beta_l(C+g+k)\big)
+
+so :math:`W_0` sees the raw word at :math:`C`. Both are negated when
+:math:`A_l < 0`, so that a decaying overshoot gives :math:`W_0 > W_1 > 0`.
+When :math:`W_0 > 0` and :math:`W_0 \le W_1 \le W_0 + (W_0 \gg 3)`, the
+decay is too slow to measure and :math:`W_1` is set to :math:`W_0 - 1`,
+which selects the longest time constant. Otherwise the lead gets no tail
+unless :math:`0 < W_1 < W_0`. The ratio and the table index are
+
+.. math::
+
+   q = \Big\lfloor \frac{2^{16}\, W_1}{W_0} \Big\rfloor, \qquad
+   i = \big|\{\, j : b_{g,j} \le q \,\}\big|
+
+with the ratio bounds :math:`b_{g,j}` of the gap (see Decay table). A ratio
+below :math:`b_{g,0}` decays faster than the table reaches, and the lead gets
+no tail. An accepted index is kept for the lead. When no gap fits at a close,
+every lead with :math:`A_l \ne 0` gets a tail with its kept index, which is 0
+at the start of a run.
+
+Tails
+^^^^^
+
+A lead that gets a tail starts it at :math:`V = A_l \cdot 2^8` (8 bits below
+the LSB) with the factor :math:`f_i` and the age 0. Every step of a tail is
+
+.. math::
+
+   V \leftarrow \mathrm{sgn}(V) \cdot \big((|V| f) \gg 18\big), \qquad \text{age} \leftarrow \text{age} + 1
+
+so the magnitude falls on every step. After the step :math:`V` is set to 0
+when :math:`|V| < 2^8` or when the age has reached 16,384 (``TailLimit``).
+A slot is free when its :math:`V` is zero.
+
+A new tail is stepped once and then corrects the words :math:`C+1` to
+:math:`m` in place, in order, as :math:`w_l[j] \leftarrow
+\mathrm{clamp}(w_l[j] - \rho(V))` with a step after each word, until
+:math:`V` reaches zero. The words :math:`m+1` to :math:`m+3` are stored as
+usual and then corrected in the same way, each in its own sample. In sample
+:math:`m + 4` (``TailHandover``), before the input word is formed, the tail
+takes a slot and is part of the input sum from then on. It takes slot 0 when
+that is free, else slot 1 when that is free. When both are in use, the slot
+with the smaller :math:`|V|` (slot 1 on a tie) is added into the other one,
+which keeps its own factor and age, and the new tail takes the freed slot
+with its age. A tail that has reached zero takes no slot.
+
+In every strobe at which ``usable_i[l]`` is low, before anything else, both
+slots of lead :math:`l` and its tail waiting for the hand-over are set to
+zero. The words already corrected stay as they are.
+
+Order within a sample
+^^^^^^^^^^^^^^^^^^^^^
+
+The steps of one strobe take effect in this order, each on the results of the
+ones before:
+
+1. the clear of an unusable lead's tails
+2. the hand-over of a new tail
+3. the input word, then its correction by a tail not yet handed over
+4. the measurement at a close
+5. the close of a span
+6. the line fill
+7. the measurement in sample :math:`C + 39`
+8. the word leaving the line and the tracker update
+
+Decay table
+^^^^^^^^^^^
+
+The table has 64 time constants :math:`\tau_i = 32 \cdot 64^{i/63}`
+samples (2 to 128 ms, steps of 6.8 %), the factors and, for each gap
+:math:`g` of 8, 16 and 32, 63 ratio bounds at the geometric means of
+neighbouring time constants:
+
+.. math::
+
+   f_i = \lfloor 2^{18} e^{-1/\tau_i} + 0.5 \rfloor, \qquad
+   b_{g,j} = \lfloor 2^{16} e^{-g / \sqrt{\tau_j \tau_{j+1}}} + 0.5 \rfloor
+
+in double precision. ``scripts/excision_table.py`` computes them and the
+quarter-wave sine and writes ``rtl/rbl_excision_table.sv``. Run it again
+after a change to any of these constants.
+
+Constants and widths
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``ExcisionDepth``
+     - 64
+     - samples in the delay line
+   * - ``OnsetLead``, ``SettleSamples``
+     - 4, 4
+     - clean samples before the onset and settling after the last edge
+   * - onset reach
+     - 44
+     - oldest onset a close uses, in samples before the close
+   * - base sum, decay windows
+     - 8, 8 samples
+     - lengths of :math:`S`, :math:`M`, :math:`W_0`, :math:`W_1`
+   * - ``DecayGap``
+     - 32, 16, 8
+     - gap between the decay windows, the shorter two only at a close
+   * - ``OvershootMin``
+     - 256 LSB
+     - smallest overshoot that is kept
+   * - ``TailLimit``
+     - 16,384 samples
+     - longest tail
+   * - ``TailHandover``
+     - 4 samples
+     - from the measurement to the tail's first input sum
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bits
+   * - line word :math:`w`, :math:`d`
+     - 22
+   * - overshoot :math:`A`, saturated at :math:`\pm(2^{22}-1)`, which a clamped word never reaches
+     - 23
+   * - tail :math:`V`
+     - 32
+   * - weights :math:`a`, :math:`b`, slow mean :math:`\mu`
+     - 36, 36, 34
+   * - mains estimate :math:`\hat m`, baseline sums :math:`S`, :math:`M`
+     - 26, 25, 29
+   * - decay sums :math:`W_0`, :math:`W_1`, line values
+     - 30
+
+Assertions at the end of ``rbl_excision`` check that the overshoot and the
+mains estimate stay within these widths.
+
+Schedule
+^^^^^^^^
+
+``rbl_excision`` holds the sequencer, the line RAMs and the span and job
+registers. Its children are ``rbl_excision_tails`` (tail slots, hand-over and
+in-place corrections), ``rbl_excision_tracker`` (weights and slow means),
+``rbl_excision_phase`` (phase counters and the table lookups),
+``rbl_excision_divider`` and the generated ``rbl_excision_table``.
+
+One sequencer serves the three leads with one 36 by 19-bit signed multiplier,
+whose product is registered before any sum, and one restoring divider. Every
+product is one pass: :math:`|V| \cdot f`, :math:`a \cdot S`, :math:`b \cdot
+S` and :math:`e \cdot S`. Each 512-cycle slot starts at the CIC strobe with
+the slot work, which runs ahead of every pulse job:
+
+- for each lead, the clear and the hand-over, the input word and the steps of
+  its two tails (two passes, three cycles)
+- the triggers of the strobe and a copy of the weights when the strobe starts
+  a close, a fill or a measurement (one cycle)
+- for each lead, the tracker update (four passes, five cycles)
+- for each lead, a read of the word that leaves at the next strobe into the
+  output register (two cycles)
+
+The slot work takes 32 cycles. It starts within four cycles of the strobe,
+or after the word sums of a close when they are under way, so it ends at
+most about 90 cycles after the strobe (``a_slot_budget`` checks that it ends
+before the next one). The pulse jobs take the rest of the slot, and each
+uses the weight copy of the strobe that started it, so its result does not
+depend on how long it takes. They run in this order: the measurement, the
+mains sums of a close, the in-place corrections of a new tail, the word sums
+of a close, the fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job, three leads
+     - Passes
+     - Cycles
+     - Deadline
+   * - measurement, with the divisions and the table search
+     - 99
+     - 228
+     - end of its own slot (``a_measure_in_slot``)
+   * - mains sums of a close
+     - 48
+     - 72
+     - end of its own slot
+   * - in-place correction, at most 42 words a lead
+     - 126
+     - 378
+     - before sample :math:`m + 4` (``a_handover_complete``)
+   * - word sums of a close
+     - 0
+     - 48
+     - before the fill
+   * - fill, :math:`L = 52`
+     - 324
+     - 580
+     - before word :math:`B + 1` leaves, at least 11 slots (``a_line_reach``)
+
+The fill and the correction give way to the slot work between two words, and
+the fill gives way to the correction. The heaviest strobe, a close that also
+makes a measurement and starts its fill, is followed by about 1,300 cycles
+of jobs, which end within three slots. The cycle figures are counted from
+the sequencer's states, not measured.
+
+Run and clear
+^^^^^^^^^^^^^
+
+While ``run_i`` is low or ``clear_i`` is high, the sample count, the phase
+counters, every tail, kept index, weight, mean, pending span and measurement
+and the sequencer are cleared, and ``rst_ni`` does the same. The words of the
+line are not cleared, because :math:`d_l[n]` reads zero until sample 64, and
+no step reads a word older than the run.
+
 FIR stages
 ----------
 
@@ -185,11 +572,13 @@ symmetric. Their sums are exact:
 
 Stage 1 produces :math:`s[m]` after every fourth CIC sample, and stage 2
 produces the tick sample :math:`y[t]` after every fourth stage-1 sample.
-Samples before the start of the run are zero.
+Stage 1 reads the words :math:`d[j]` that leave the excision delay line
+(:math:`d[j] = c[j-64]` when no pulse is marked). Samples before the start of
+the run are zero.
 
 .. math::
 
-   s[m] = \left\lfloor \frac{\sum_{k=0}^{30} h_1[k]\, c[4m+3-k] + 2^{15}}{2^{16}} \right\rfloor
+   s[m] = \left\lfloor \frac{\sum_{k=0}^{30} h_1[k]\, d[4m+3-k] + 2^{15}}{2^{16}} \right\rfloor
 
    y[t] = \left\lfloor \frac{\sum_{k=0}^{62} h_2[k]\, s[4t+3-k] + 2^{17}}{2^{18}} \right\rfloor
 
@@ -322,11 +711,13 @@ in every cycle up to the one before it. A stop or a clear in the 68 cycles
 after ``sample_valid_o`` therefore drops that tick's timing sample.
 
 The CIC and both FIR stages have linear phase. Their group delay is 4,510
-modulator bits (62 in the CIC, 480 in stage 1, 3,968 in stage 2), which is
-8.8086 ms or 8.8086 ticks. Tick :math:`t` therefore represents the input at
-bit :math:`512t - 3999` of the run. With the capture and the 288-cycle engine
+modulator bits (62 in the CIC, 480 in stage 1, 3,968 in stage 2), and the
+delay line adds 2,048 bits (64 CIC samples), which is 12.8086 ms or 12.8086
+ticks in all. Tick :math:`t` therefore represents the input at bit
+:math:`512t - 6047` of the run. With the capture and the 288-cycle engine
 latency, a feature at the modulator input appears at ``sample_valid_o``
-about 8.844 ms later.
+about 12.844 ms later. The delay line adds exactly 32,768 cycles to every
+path after the CIC and changes no strobe time.
 
 Frequency response
 ------------------
@@ -465,3 +856,9 @@ the table matches a fresh run of the design script.
 
 Every test is bit-exact against the model. The tests run with a random initial
 state and assertions on. A gate-level run has not been made.
+
+The decimator bench sends no span message, so it sees the delay line as an
+exact delay of 64 samples. Excision itself is checked on the signal-path bench,
+where the tests of ``dv/lists/excision.txt`` compare every conditioned sample,
+tick-bus sample, timing sample and pacer window of paced records with the
+signal model.

@@ -38,7 +38,7 @@ Units
      - APB4 registers, 48-bit tick timebase, interrupts, soft reset sequence
    * - ``u_decimator``
      - ``rbl_decimator``
-     - modulator clock, input capture, CIC per lead, shared FIR engine for both decimation stages and the timing branch
+     - modulator clock, input capture, CIC per lead, pacer pulse excision on a 4.0 ms delay line, shared FIR engine for both decimation stages and the timing branch
    * - ``u_cond_engine``
      - ``rbl_cond_engine``
      - delta-operator high-pass, notch and low-pass per lead
@@ -81,7 +81,7 @@ timebase register holds the index of the new tick and increments after it.
 The decimator's timing branch sample of the same tick follows 68 cycles after
 ``sample_valid_o`` and reaches the QRS detector before the tick bus does. The
 pacer detector works on every 16 kHz CIC sample and sends each blanking
-window at least 2,333 cycles before the decimator sample of its first tick.
+window at least 35,101 cycles before the decimator sample of its first tick.
 The conditioning engine captures the timebase with the sample and runs its
 microprogram, which finishes within 1,024 cycles. Signal quality adds the
 flags and drives the tick bus one strobe per tick. The QRS detector and the
@@ -116,6 +116,10 @@ The types are in ``rbl_pkg``.
      - decimator to conditioning engine
      - ``dec_sample_t``
      - one per tick
+   * - pacer span
+     - pacer detector to decimator
+     - ``pacer_span_t``
+     - one open and one close per mark, each one cycle after a CIC strobe
    * - conditioned sample
      - conditioning engine to signal quality
      - ``cond_sample_t``
@@ -216,33 +220,15 @@ collide with loader writes.
 R-sync latency
 --------------
 
-R-sync rises D ticks (``RSYNC_DELAY``, 24 by default) after the fiducial, and
-the fiducial is the tick of the conditioned R apex. The latency from the R
-apex at the modulator input is therefore the decimator delay, plus the delay
-of the conditioning chain at QRS frequencies, plus D ticks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Low-pass
-     - Decimator
-     - Conditioning at 10 to 20 Hz
-     - Latency at D = 24
-     - Measured
-   * - 40 Hz
-     - 8.81 ms
-     - at most 7.42 ms
-     - about 40 ms
-     - 34.4 to 39.6 ms (``signal_model_rsync``), 35.7 to 39.5 ms (``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``)
-   * - 150 Hz
-     - 8.81 ms
-     - at most 2.89 ms
-     - about 36 ms
-     - not measured
-
-The latency stays under 50 ms for every D up to 32. For one complex shape it
-is fixed to within a tick. Across shapes it spreads by a few ticks, because
-the conditioning low-pass is not linear phase (see the known issues).
+R-sync rises D ticks (``RSYNC_DELAY``) after the fiducial tick, and the
+fiducial is the tick of the R apex in the timing branch. The latency from the
+R apex at the modulator input is the decimator delay, plus the timing branch's
+group delay G = 10 ticks, plus D - 1 ticks and the detector's output cycle.
+The decimator delay includes the pacer excision delay line of 64 CIC samples,
+exactly 32,768 cycles or 4.0 ms. The QRS detector page gives the latency as
+``109,461 + 8192 * (G + D - 1)`` cycles, which is 47.36 ms at D = 25. The
+delay line leaves no room for a larger D under 50 ms with the 21-tap timing
+FIR, so ``RSYNC_DELAY`` is clamped to 25..25 (see the known issues).
 
 RAMs
 ----
@@ -283,6 +269,10 @@ does not fit that macro and holds more than 4,096 bits is tiled on 2,048-word
      - 4,096 x 39
      - 3
      - two ``fakeram7_2048x39`` each
+   * - ``rbl_excision`` delay line
+     - 64 x 22
+     - 3
+     - one ``fakeram7_128x64`` each
 
 The area figures come from the flow's ``synth`` target with
 ``syn/pnr/config.mk`` and ``RBL_UNIT=rbl_ram_sp``, which synthesizes the

@@ -18,7 +18,8 @@ page lists them. The programmable learning length was reviewed the same way
 before its RTL (rows 41 to 45), and so were the lead-return restore and join
 rule and the late-beat counter (rows 46 to 53), which build the fix of row 39.
 The pacer detector's rail rule and its later decision of a mark were reviewed
-the same way before their RTL (rows 54 to 58).
+the same way before their RTL (rows 54 to 58), and so was pacer pulse excision
+in the decimator (rows 59 to 69).
 Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A row whose test does
@@ -323,3 +324,58 @@ not exist yet says so, and the known-issues page lists it.
      - low
      - The figures are corrected. The onset lead of three samples (96 bits) still covers the start.
      - ``pacer_large_pulses``
+   * - 59
+     - A new mark that opens within 39 samples of the previous span's end cuts that span's decay measurement, and when no gap of 32, 16 or 8 samples fits before the new pulse the overshoot gets no tail, although its span end was already drawn to the baseline. A 2 ms pulse with a -10 mV, 4 ms overshoot followed by a pulse 48 samples after its onset keeps about 40 % of its residual.
+     - medium
+     - Each lead keeps the factor index of its last accepted tail (index 0 after reset), and an overshoot whose measurement finds no gap gets a tail with that index. A mark cuts a pending measurement only when it is emitted, so a mark that is later dropped cuts nothing.
+     - ``decimator_excision`` (short pulses decided 10 samples after their onset, so the close comes while a measurement is pending), ``signal_model_excision``
+   * - 60
+     - An overshoot faster than the fastest table entry (a -10 mV overshoot of 0.25 ms) gives a ratio below every bound and is given the 2 ms tail, which adds an error larger than the overshoot it was meant to remove.
+     - high
+     - A fit is accepted only when the ratio reaches the first bound of the gap used. Otherwise no tail is started, and the fast overshoot, gone within about 10 samples, stays in the output.
+     - ``signal_path_excision_fast_overshoot``
+   * - 61
+     - A pulse on a rising or falling R wave makes the level at the span end, less the baseline before the span, look like an overshoot, so a 1.5 mV R wave under the span can leave up to 0.22 mV of tail or a step.
+     - medium
+     - None in this design. The known-issues page lists it with the measured residual.
+     - ``signal_path_excision_on_r`` (RTL against the model, which reports the residual; the weakness itself is listed)
+   * - 62
+     - A lead that comes off in the middle of a span has its railed level taken as a 2^20 overshoot and gets a 128 ms tail, which corrupts the lead for about a second after it reconnects.
+     - medium
+     - A lead that is railed or not usable at the span end gets no overshoot and no tail, and a lead's tails are cleared in every sample in which it is not usable.
+     - ``decimator_excision`` (a lead made unusable for 60 ticks during the pulses), ``signal_path_excision_full_scale_lead``
+   * - 63
+     - After reset the FIR engine reads 64 line words that were never written, which are X in the gate-level reset check and arbitrary values on silicon, and a burst of them unsettles the 0.05 Hz high-pass for tens of seconds.
+     - high
+     - The write pointer and a fill counter are reset, and the line reads 0 until it has been written through once after a reset or a soft reset. Tails, pending flags and measurement state are reset.
+     - ``signal_path_excision_clear`` (soft reset between pulses, every output compared with the model), ``decimator_run_clear``
+   * - 64
+     - An edge between the mark's decision and the end of the 48-sample hold (the late trailing edge of a biphasic pulse wider than the longest width) is neither excised nor able to open a mark.
+     - low
+     - The decimator page states that one span covers a pulse whose last edge comes at most the longest width after its onset, both phases and the gap included. Listed in the known issues.
+     - None yet (listed)
+   * - 65
+     - With the decision kept at onset + longest width + 4, the span reaches 52 samples and the baseline 55 words back, exactly the oldest word of a 56-word line, and the blanking window start of mark tick + 6 did not count the later decision.
+     - low
+     - The line is 64 samples deep (4.0 ms), the onset used for a span is clamped so that the baseline never reaches past the line, and the window start is derived from the delay line as tick + 7 with merges across 9 and 29 ticks. The pacer and decimator pages give the figures.
+     - ``pacer_window``, ``pacer_rail_pulses``, ``signal_path_excision_worked`` (the residual stays inside the window)
+   * - 66
+     - The tail values and mains weights do not fit one pass of a 24 x 18 multiplier, so the stated multiply counts per slot were half the real ones.
+     - low
+     - The unit shares one 36 x 19 multiplier, the decimator page gives its schedule per 16 kHz slot, and assertions check that each job finishes in its slot.
+     - Every excision test, with the slot assertions on
+   * - 67
+     - Raising ``RUN_LIMIT`` to 2,000 bits relies on a modulator that recovers from overload within a pulse, and stops a real overload shorter than 3.9 ms from being flagged.
+     - medium
+     - ``RUN_LIMIT`` keeps its reset value of 64 bits. A pulse past full scale that flags saturation is listed with its figure in the known issues.
+     - ``signal_path_excision_full_scale_lead`` (the weakness itself is listed)
+   * - 68
+     - Rounding a tail step to nearest stops a tail longer than about 512 samples from ever falling below 1 LSB, so it runs to its limit and holds a slot for a second.
+     - low
+     - Each step rounds the magnitude toward zero, so the magnitude falls on every step and the tail ends below 1 LSB.
+     - ``signal_path_excision_overshoot``, ``signal_path_excision_overshoot_same`` (tails of 4 to 100 ms), ``decimator_excision``
+   * - 69
+     - The R-sync latency bound was given three ways, and with the delay line the largest D of 29 gives 51.36 ms with the 21-tap timing FIR.
+     - low
+     - One formula in cycles on the QRS detector page, with the 32,768 cycles of the line. With the present timing branch it leaves D = 25 only, so ``RSYNC_DELAY`` is clamped to 25..25 until the timing branch without the average is built.
+     - ``regs_access`` (the clamp), ``top_rsync_60`` (latency from the modulator input under 50 ms)

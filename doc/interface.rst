@@ -268,7 +268,7 @@ Register map
      - ``RSYNC_DELAY``
      - RW
      - 25
-     - [5:0] D, ticks from fiducial to R-sync, clamped to 25..29
+     - [5:0] D, ticks from fiducial to R-sync, clamped to 25..25, so every write reads back 25
    * - 0x084
      - ``RSYNC_WIDTH``
      - RW

@@ -19,12 +19,24 @@ Missed targets and weaknesses
      - Reason
    * - R-sync jitter across complex shapes
      - The target is one tick peak to peak from 30 to 240 bpm. Two designs were built. The first timed R-sync from the conditioned apex and spread by 3.4 to 5.3 ms, because the conditioning filters are not linear phase. The second, now in place, times it from the linear-phase timing branch with a 13-point sub-tick fit. Narrow complexes now stay within 0.22 ms (``qrs_apex_narrow_low_noise``) and the latency no longer depends on the high-pass and low-pass settings, but mixed records still spread by 1.30 to 2.87 ms (``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``), and every latency stays under 50 ms. The causes are rows 27 to 29 of the design review: the 21-tap mains-rejecting FIR pulls the apex of a biphasic or notched complex by up to 2.4 ticks, a 13-point fit on a wide complex is swamped by noise, and the held baseline keeps wander's slope. The next step is a timing signal without the 20 ms average (the decimator output less an estimate of the mains component), a fit whose span follows the complex width, and a sloped baseline. The four tests fail on the spread alone. A third design was worked through on the two models and is not in the RTL: the decimator output less a learned mains sinusoid as the timing signal, a coarse tick on a five-tick smoothed copy, a quadratic fit whose half span is 10/16 of the rising half-width, and a polarity vote weighted by the squared slope. On the models it brought the complexes with an R wave of the four mixed records to 0.73, 0.56, 0.51 and 0.63 ms and the pulsed beats of the signal-path records to 0.004 to 0.58 ms, but it still picks a Q or S wave where a lead's learned polarity is wrong (``signal_path_rsync_select_01``, ``signal_path_rsync_select_05``), ventricular beats of ``signal_path_rsync_select_02`` and ``signal_path_rsync_select_07`` are still not detected in real time, and the sloped baseline made the spread worse because the spans before a complex hold its Q, P and T waves.
+   * - R-sync delay fixed at 25 ticks
+     - The excision delay line adds 32,768 cycles (4.0 ms) to every path after the CIC. With the 21-tap timing FIR still in the timing branch, the largest D that keeps the latency of a perfectly placed apex under 50 ms with two ticks of margin is 25, the same as the smallest (``ConfirmTicks + 1``), so ``RSYNC_DELAY`` is clamped to 25..25 and reads back 25 after every write. The latency at D = 25 is 47.36 ms by the QRS detector page's formula. The timing branch without the average (a timing signal less a learned mains sinusoid, with a fit whose span follows the complex width) brings the range back to 31..36 and is not in this design yet.
    * - R-sync pulses withheld on the full signal path
      - On the signal path bench many beats of the mixed records are decided later than D ticks after their fiducial and get no pulse (for example 2 of 5 in ``signal_path_rsync_select_01`` and 1 of 5 in ``signal_path_rsync_select_07``), and a ventricular beat whose axis opposes a lead's learned polarity adds nothing to that lead's peak term. The pulsed beats spread by 0.4 to 2.3 ms across the eight filter settings (``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07``), at the smallest D (``signal_path_rsync_min_delay``, 1.5 ms) and across a mains change (``signal_path_mains_change``, 2.3 ms). ``signal_model_rsync`` shows the same on the model alone. These tests fail on the spread or on too few pulsed beats.
    * - QRS statistics on paced records through the real pacer path
-     - With the pacer detector's windows from the modulator input, ``signal_path_paced_a`` gives 15 of 15 beats with 2 false detections (positive predictivity 88.2 %) and ``signal_path_paced_b`` misses 2 of 17 beats (sensitivity 88.2 %), against 99.5 % each. On ten paced records of the same generator at two filter settings (318 beats, signal model alone) the detector reaches 75.8 % and 93.4 %. There are two causes. First, a pulse reaches the conditioning filters, and the mains notch (quality factor 10) rings with a time constant of about 64 ms after the 24-tick window while a recharge tail swings the other way, so the slope energy crosses the threshold after the window (``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_clear``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``). Pulses inside the learning period feed the same residue into the learned levels, which then stay above most beats for seconds (``qrs_pacer_learning``). Second, broad complexes (paced, ventricular, wide) carry far less slope energy than narrow biphasic ones and stay below the learned threshold (``qrs_energy_spread``, ``qrs_pacer_weak_paced``). ``qrs_pacer_mixed`` shows both causes in one record. Three fixes for the first cause were built as models and measured on the ten records. Slope energy from the timing branch for 96 ticks after each window gave 82.4 % and 98.9 % but turned paced beats of ``qrs_stats_paced`` late. A confirmation of post-pulse detections by a timing-branch energy gave 83.6 % and 97.8 %. Holding the conditioning engine's input over each window at the input of one mains period earlier, so that no pulse reaches the filters, gave 86.2 % and 98.9 %, removed every false detection within 150 ms of a window, and passed ``top_pacer_record``, but it removed the R wave of a native beat with a pulse on it, which ``top_pacer_corners`` then missed. None of them is in the design. The hold together with a detector rule that still finds a beat whose R wave lies in a window is the most promising next step.
-   * - Paced record at the top level
-     - ``top_pacer_record`` misses one of four beats and adds one false detection (sensitivity and positive predictivity 75 %). Every mark, window and fiducial equals the model, so the design follows the pacer and detector pages. The false detection at tick 5437 follows a 34 mV pulse on a T wave, as in ``signal_path_paced_a``. The missed beat at 3.385 s is the first paced beat after learning, and its pulse's window ends 42 ticks before it. The threshold learned from the record's narrow biphasic complexes stays above it, as in ``signal_path_paced_b``.
+     - With pacer pulse excision, ``signal_path_paced_a`` gives 14 of 15 beats with no false detection and ``signal_path_paced_b`` 14 of 17 with none, against 99.5 % each (signal model alone, which the signal path follows bit for bit). See the paced detection sweep below for ten records at every setting. The QRS detector's own records (``qrs_*``) carry their pulses unexcised. Before excision, ten paced records of the same generator at two filter settings (318 beats, signal model alone) reached 75.8 % and 93.4 %, for two causes. First, a pulse reaches the conditioning filters, and the mains notch (quality factor 10) rings with a time constant of about 64 ms after the 24-tick window while a recharge tail swings the other way, so the slope energy crosses the threshold after the window (``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_negative_tail``, ``qrs_pacer_no_capture``, ``qrs_pacer_clear``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``). Pulses inside the learning period feed the same residue into the learned levels, which then stay above most beats for seconds (``qrs_pacer_learning``). Second, broad complexes (paced, ventricular, wide) carry far less slope energy than narrow biphasic ones and stay below the learned threshold (``qrs_energy_spread``, ``qrs_pacer_weak_paced``). ``qrs_pacer_mixed`` shows both causes in one record. Three fixes for the first cause were built as models and measured on the ten records. Slope energy from the timing branch for 96 ticks after each window gave 82.4 % and 98.9 % but turned paced beats of ``qrs_stats_paced`` late. A confirmation of post-pulse detections by a timing-branch energy gave 83.6 % and 97.8 %. Holding the conditioning engine's input over each window at the input of one mains period earlier, so that no pulse reaches the filters, gave 86.2 % and 98.9 %, removed every false detection within 150 ms of a window, and passed ``top_pacer_record``, but it removed the R wave of a native beat with a pulse on it, which ``top_pacer_corners`` then missed. None of them is in the design. The hold together with a detector rule that still finds a beat whose R wave lies in a window is the most promising next step.
+   * - Paced detection with pacer pulse excision
+     - The target is 99.5 % sensitivity and positive predictivity on paced records. The paced detection sweep runs ten paced records of 24 s through the signal model, with the pacer detector model marking the pulses and the excision model removing them, at each of the eight filter settings (``signal_path_paced_sweep_00`` to ``signal_path_paced_sweep_07`` in ``make regress``, 353 beats and 233 marks per setting). It gives 94.0 to 96.0 % sensitivity and 98.8 to 99.7 % positive predictivity, 94.8 % and 99.3 % over all 2,824 beats (146 missed, 19 false). Every missed beat is a broad complex (85 paced, 55 ventricular, 6 wide), and every false detection comes 80 to 109 ms after a paced or ventricular beat and at least 170 ms from the nearest pulse, a second detection of the same broad complex. No miss or false detection lies at a pulse's residual. The remaining gap is the broad-complex weakness of the detector (design review row 40), which excision cannot close. ``signal_path_paced_sweep_short`` (ten records of 6 s at select 0x00, 50 beats) gives 84.0 % and 93.3 % (8 missed, 3 false, the same causes). On the model alone ``signal_path_paced_a`` now scores 14 of 15 beats with no false detection (its spike-free copy 15 of 15) and ``signal_path_paced_b`` 14 of 17 with none (the spike-free copy the same).
+   * - Pulse on an R wave under excision
+     - Excision replaces the span with a straight line and takes the level at the span end, less the baseline before it, as the overshoot, so an R wave under the span is cut and its slope after the span is taken for a tail. This is not corrected. A hand estimate gives up to 0.22 mV of tail or step for a 1.5 mV R wave under the span. On the record of ``signal_path_excision_on_r`` (model alone, 22 marks, nine pulses on R waves) one pulse on an R wave left 4.7 mV in the decimator output and 1.4 mV in the conditioned output, with a slope above 10 µV per tick up to mark tick + 138, and the record loses one paced beat that its spike-free copy keeps (2 missed against 1). The other pulses on R waves left 4 to 204 µV.
+   * - Pulses past full scale and the saturation flag
+     - ``RUN_LIMIT`` keeps its reset value of 64 bits, so a pulse past full scale flags saturation and takes its lead out of use for its join span. A second pulse on that lead inside that time is neither marked nor excised when no other lead sees it. On the record of ``signal_path_excision_full_scale_lead`` (pulses on lead 0 only, half of them at 150 to 300 mV, 12 s, model alone) 8 of 12 pulses are marked and 5 of 14 beats are missed. With ``RUN_LIMIT`` at 2,000 all 12 are marked and 4 beats are missed, as in the copy without pulses.
+   * - Pulse edges after the mark's decision
+     - One span covers a pulse whose last edge comes at most :math:`W_{max}` samples after its onset, both phases and the gap of a biphasic pulse included. An edge between the decision and the end of the 48-sample hold is neither excised nor able to open a mark. No test places one there.
+   * - Excision measurement at a close and the kept time constant
+     - A pending decay measurement is made early, or replaced by a tail with the lead's kept index, when the next mark closes before sample :math:`C + 39`. With the 48-sample hold, a new mark closes at least :math:`W_{max} + 54` samples after the previous onset, after that measurement, unless ``PACER_WIDTH`` is lowered between the two marks. No signal-path record reaches it. ``decimator_excision`` drives span messages straight into the decimator, with short pulses decided 10 samples after their onset, and reaches both on the RTL, and ``signal_model_excision`` reaches both in the model.
+   * - Blanking window length after excision
+     - ``PACER_BLANK`` keeps its reset value of 24 ticks from mark tick + 7. On the model alone the conditioned residual of an excised pulse changes by more than 10 µV per tick up to mark tick + 21 at most on the records of ``signal_path_paced_a``, ``signal_path_paced_b`` and ``signal_path_excision_worked`` run for 12 s, so 15 ticks would hold there. The pulse on an R wave above needs more, and the paced sweep does not measure the residual.
    * - R-sync polarity learned from the timing branch
      - The timing FIR attenuates a narrow R wave more than a wide S wave, so a lead whose R is only slightly taller than a wider S can learn the S. ``RSYNC_POLARITY`` forces the polarity of such a lead.
    * - QRS detection in heavy muscle noise
@@ -70,6 +82,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on most units
-     - Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out, all measured on the RTL before the lead-return change. The decimator now places its FIR histories on ``fakeram7_128x64`` macros and is laid out whole (18,967 cells). When these figures were taken its detailed routing was running, the record writer was in global routing, and the reduced tree engine's detailed routing had run for over two hours with violations still being repaired. The lifting engine's detailed routing was stopped by the out-of-memory killer while four layouts and other jobs shared the 24 GB machine (it had reached 8 GB), and the pacer detector's was stopped to free memory and has to be repeated anyway on its new RTL. The conditioning engine, the reduced model store, the beat tracker and six of the seven children of the QRS detector have not been laid out. Hold repair at the slow corner takes most of the time before routing (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner.
+     - The layout target is every unit routed with no DRC violation and no negative setup or hold slack at both corners. Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out, all measured on earlier RTL (before the lead return, and before pacer excision and the register clamp of D). The other units were attempted in several runs of ``make pnr UNIT=...`` on copies of the RTL of the time, at a lower priority on this 8-core, 24 GB machine beside test and design jobs, and none completed. The last runs went as follows. The record writer, the reduced tree engine and ``rbl_qrs_search`` were in detailed routing (the record writer with 957 violations at 30 % of its first iteration, the tree engine's earlier detailed routing having run for over two hours). The lifting engine's detailed routing was stopped by the out-of-memory killer at 8 GB in one run, and its next run was stopped in global routing to keep memory for the test runs. The decimator's and the pacer detector's layouts were stopped because pacer excision changed both, and ``rbl_qrs_output``'s because the QRS detector's lines follow the D range. The conditioning engine, the reduced model store, the beat tracker and four of the QRS detector's children were never laid out. Hold repair at the slow corner takes most of the time before routing (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner, and detailed routing of a unit above about 15,000 cells takes hours at the priority these runs had. The best figure is therefore five of the nineteen parts (twelve units and the seven children of the QRS detector) passing. Two steps are left for a machine the flow can have to itself: an input minimum delay referred to the clock tree's latency at each corner, which would remove most hold buffers, and one layout at a time for units whose detailed routing passes 6 GB.
    * - ``make gates``, the top-level test on the netlist
-     - The test has not been run on a current netlist. A second ``make gates`` on the netlist of the RTL with the lead return (349,690 cells in ``make synth``, before the FIR histories moved to macros) was stopped during the Yosys flattening to free memory for other jobs. The first run, on the netlist before the lead return (347,776 cells), went as follows. ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.
+     - The test has not been run on a current netlist. The last attempt ran ``make synth`` and then ``make gates`` in a copy of the RTL before pacer excision, at a lower priority beside the design and test jobs; it was stopped in the synthesis step's ABC mapping after 85 minutes (8 CPU minutes), because the RTL was about to change and ``make gates`` refuses a netlist older than the RTL. A second ``make gates`` on the netlist of the RTL with the lead return (349,690 cells in ``make synth``, before the FIR histories moved to macros) was stopped during the Yosys flattening to free memory for other jobs. The first run, on the netlist before the lead return (347,776 cells), went as follows. ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.

@@ -77,6 +77,10 @@ Ports
      - out
      - 32
      - marks since reset or soft reset, wraps
+   * - ``span_o``
+     - out
+     - ``pacer_span_t``
+     - open and close strobes with sample numbers, for the decimator's excision
 
 ``mark_o``, ``blank_o`` and ``count_o`` hold their values between strobes.
 ``rst_ni`` and ``clear_i`` set them to zero.
@@ -306,7 +310,9 @@ window is long enough. A 0.5 ms pulse hits about 9 samples after its onset,
 so a second pulse 3 ms (48 samples) after it is not marked, and its response
 lies inside the first pulse's window when :math:`L \ge 15` (see Blanking
 windows). A second 2 ms pulse that starts just before the hold of a first
-2 ms pulse ends needs :math:`L \ge 19`. The reset length of 24 covers both. A second pulse 4 ms after the first gets its own mark.
+2 ms pulse ends needs :math:`L \ge 19`. The reset length of 24 covers both.
+An unmarked second pulse is not excised. A second pulse 4 ms after the first
+gets its own mark.
 
 In a sample in which ``enable_i`` is low, every lead is disarmed, an open
 mark is dropped without a strobe or a count, and :math:`h` is cleared. This
@@ -345,6 +351,44 @@ which the mark becomes final, with ``mark_o.tick`` and ``mark_o.phase`` set to
 the onset and ``mark_o.leads`` to the leads of the mark. ``count_o`` is
 incremented in the same cycle.
 
+Span message
+------------
+
+The decimator's excision needs to know where each pulse starts and where its
+last edge lies. ``span_o`` carries both as sample numbers modulo 128, the
+same count that the decimator keeps. It is valid for one cycle, the cycle
+after the accepted strobe, and both strobe bits are low in every other cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``open``
+     - 1
+     - the sample opened a mark (its first hit)
+   * - ``close``
+     - 1
+     - the sample emitted a mark, asserted with ``mark_valid_o``
+   * - ``onset``
+     - 7
+     - :math:`n_0 \bmod 128`, the onset of the mark as it stands in this sample
+   * - ``last_edge``
+     - 7
+     - :math:`e \bmod 128`, with ``close`` only
+
+The last edge :math:`e` of a mark is the last sample, from its first hit to
+the sample in which it becomes final, in which a lead that is enabled
+(``enable_i`` and ``lead_enable_i``) and usable rises or falls past its
+threshold :math:`N_l` or is railed. The first-hit sample counts whatever its
+leads do. The guard is ignored here, because a railed lead's return belongs
+to the pulse. ``onset`` and ``last_edge`` are zero when their strobe is low. A
+mark that is dropped because every lead is railed in its final sample gives
+an open but no close, and a disable or a clear drops an open mark without a
+close. Because the decision comes at :math:`n_0 + W_{max} + 4` and the last
+edge is at most that sample, :math:`e - n_0 + 8 \le W_{max} + 12 \le 52`.
+
 Blanking windows
 ----------------
 
@@ -356,7 +400,7 @@ decimator's timing branch samples. With :math:`\tau_0` the mark's tick and
 
 .. math::
 
-   f = \tau_0 + 3, \qquad \ell = f + L - 1
+   f = \tau_0 + 7, \qquad \ell = f + L - 1
 
 and it becomes ``blank_o.energy`` = :math:`[f, \ell]` and ``blank_o.timing``
 = :math:`[f, \ell + 20]`, unless an earlier window exists since the last
@@ -364,91 +408,91 @@ reset or soft reset. With :math:`f_E` and :math:`f_T` the first ticks of the
 latest window in the two domains and :math:`\ell_{prev}` its last tick in the
 energy domain, the new window is merged with it as follows:
 
-- if :math:`f \le \ell_{prev} + 5`, the energy window becomes
+- if :math:`f \le \ell_{prev} + 9`, the energy window becomes
   :math:`[f_E, \max(\ell_{prev}, \ell)]`
-- if :math:`f \le \ell_{prev} + 25`, the timing window starts at :math:`f_T`
+- if :math:`f \le \ell_{prev} + 29`, the timing window starts at :math:`f_T`
   instead of :math:`f`
 
 The timing window always ends 20 ticks after the energy window. For the QRS
 detector, a tick whose index lies inside the latest window of its domain is
 blanked.
 
-Windows merge across a gap of up to four ticks, and not only when they touch,
-because a window can reach the QRS detector almost four ticks before its first
+Windows merge across a gap of up to eight ticks, and not only when they touch,
+because a window can reach the QRS detector almost eight ticks before its first
 tick (see below). Ticks of the previous window may then still be on their way,
 and replacing that window would unblank them. The merge also blanks the short
 gap between the two windows.
 
-Both offsets are derived from the filters in ``rtl/rbl_pkg.sv``. The start
-offset (``PacerBlankStart``) is the first tick that the pulse reaches through
-a decimator tap above 1 % of the largest tap. The decimator's kernel from a
-CIC sample to a tick sample has 279 taps with its centre at tap 139, and taps
-53 to 225 are above 1 % of the largest (``PacerKernelReach`` of 86 taps on
-each side). A pulse can start up to three CIC samples before the sample that
-arms its lead (``PacerOnsetLead``). A pulse that rails its lead is steep
-within 51 modulator bits of its start, even at a noise threshold of 5,000 LSB,
-so its onset keeps to this lead of 96 bits. Tick
-:math:`\tau_0 + 2` reaches such a sample through tap 50 at most, and tick
-:math:`\tau_0 + 3` through tap 66 at the earliest phase, so the offset is 3 at
-every phase. The timing branch adds its 21-tap span (``TimingTaps - 1`` ticks)
-at the end. The window length must cover the rest of the pulse's response. A 2
-ms pulse stays above the 1 % criterion in the decimator output up to
-:math:`\tau_0 + 17`. A mark's span ends in tick :math:`\tau_0 + 3` at the
-latest, so the response of every edge inside it also ends by
-:math:`\tau_0 + 17`. A window of 15 ticks or more therefore covers both phases
-of a biphasic pulse, and the reset length of 24 ticks ends the energy window
-at :math:`\tau_0 + 26`. The window covers the
-pulse in the decimator output and the short response of the high-pass and
-low-pass, but not the ringing of the mains notch, which decays with a time
-constant of about 64 ms, nor a recharge tail. A longer window costs the paced
-QRS complex that follows the pulse. In the records its upstroke reaches the
-decimator output about 26 ticks after the mark's tick. Note that a pulse
-without a complex after it can therefore leave enough slope energy after the
-window for the QRS detector to report a beat (see Known issues, Missed targets
-and weaknesses).
+Both offsets are derived from the filters in ``rtl/rbl_pkg.sv``. The window
+is placed from the mark's onset tick, and the start offset
+(``PacerBlankStart``) is the first tick that the pulse, or the line that
+excision draws over it, reaches through a decimator tap above 1 % of the
+largest tap. The decimator's kernel from a CIC sample to a tick sample, with
+the 64-sample excision delay line (``ExcisionDepth``) in front of the FIR
+stages, has its centre at tap 203, and taps 117 to 289 are above 1 % of the
+largest (``PacerKernelReach`` of 86 taps on each side). A pulse can start up
+to three CIC samples before the sample that arms its lead
+(``PacerOnsetLead``), and the excised line starts three samples before the
+onset. A pulse that rails its lead is steep within 51 modulator bits of its
+start, even at a noise threshold of 5,000 LSB, so its onset keeps to this
+lead of 96 bits. Tick :math:`\tau_0 + 6` reaches such a sample through tap
+114 at most, and tick :math:`\tau_0 + 7` through tap 130 at the earliest
+phase, so the offset is 7 and never later than the first tick reached:
+
+.. math::
+
+   \left\lfloor \frac{139 + 64 - 86 - 3}{16} \right\rfloor = 7
+
+The timing branch adds its span (``PacerTimingExtra`` ticks) at the end. The
+window length must cover the rest of the pulse's response. Excision removes
+the pulse before the FIR stages, so the window only has to cover what
+excision leaves. Without excision, a 2 ms pulse would stay above the 1 %
+criterion in the decimator output up to :math:`\tau_0 + 21`, because the
+line adds four ticks to the figure of :math:`\tau_0 + 17` without it, and a
+mark's span ends in tick :math:`\tau_0 + 3` at the latest. The reset length
+of 24 ticks ends the energy window at :math:`\tau_0 + 30` and covers that
+response. A longer window costs the paced QRS complex that follows the pulse.
+In the records its upstroke reaches the decimator output about 30 ticks after
+the mark's tick. A second pulse inside the hold of a first one is neither
+marked nor excised (see Span message), and its response stays inside the
+first window only when :math:`L \ge 19`.
 
 Arrival of a window
 -------------------
 
 A window must reach the QRS detector before the detector takes the window's
-first tick :math:`f = \tau_0 + 3` from the tick bus, because energy blanking
+first tick :math:`f = \tau_0 + 7` from the tick bus, because energy blanking
 is never applied to a tick already taken. The mark becomes final
 :math:`W_{max} + 4` samples after its onset, so at most
 :math:`\varphi_0 + W_{max} + 4 \le 59` samples after the first sample of
 tick :math:`\tau_0`, and ``blank_valid_o`` follows one cycle after that
-sample's strobe. The newest CIC sample of tick :math:`f` is sample 63 of the
-same count. The decimator's FIR engine delivers ``sample_valid_o`` of tick
-:math:`f` 286 cycles after that sample's strobe and ``timing_valid_o`` 68
-cycles later, the conditioning engine adds 120 cycles and the signal quality
-unit one cycle before the tick bus strobe. With the CIC samples 512 cycles
-apart, ``blank_valid_o`` therefore comes at least
+sample's strobe. The tick strobe of tick :math:`f` follows the strobe of
+sample :math:`16 \cdot 7 + 15 = 127` of the same count by 286 cycles,
+whatever the delay line holds. ``timing_valid_o`` comes 68 cycles later, the
+conditioning engine adds 120 cycles and the signal quality unit one cycle
+before the tick bus strobe. With the CIC samples 512 cycles apart,
+``blank_valid_o`` therefore comes at least
 
 .. math::
 
-   (63 - 59) \cdot 512 + 286 - 1 = 2{,}333
+   (127 - 59) \cdot 512 + 286 - 1 = 35{,}101
 
-cycles before ``sample_valid_o`` of tick :math:`f`, 2,401 cycles before its
-``timing_valid_o`` and 2,454 cycles before the tick bus delivers it. The worst
-case is an onset at phase 15 with :math:`W_{max}` at its clamp of 40. At the
-reset :math:`W_{max}` of 36 the margin is 4,381 cycles before
-``sample_valid_o``. This is why the register clamps :math:`W_{max}` to 40 and
-why the decision waits no longer than the settling of the last edge. A mark
-that became final 49 or more samples after an onset at phase 15 would come
-after the detector had taken tick :math:`f`.
+cycles before ``sample_valid_o`` of tick :math:`f`. The worst case is an
+onset at phase 15 with :math:`W_{max}` at its clamp of 40.
 
 A window can also come early. A hit needs :math:`W_{max} \ge 1`, so a mark
 becomes final at least five samples after its onset, and ``blank_valid_o``
 can precede ``sample_valid_o`` of the window's first tick by up to
-:math:`16 \cdot (3 + 1) - 1 - 5 = 58` samples and 285 cycles, less than 59
-samples and almost four ticks. The merge margin (``PacerMergeTicks``) rounds
-the 59 samples up to whole ticks and adds one tick for the QRS detector to
-consume each delivered tick:
+:math:`16 \cdot (7 + 1) - 1 - 5 = 122` samples and 285 cycles, less than 123
+samples and almost eight ticks. The merge margin (``PacerMergeTicks``)
+rounds the 123 samples up to whole ticks and adds one tick for the QRS
+detector to consume each delivered tick:
 
 .. math::
 
-   \left\lceil \frac{16 \cdot (3 + 1) - 4 - 1}{16} \right\rceil + 1 = 5
+   \left\lceil \frac{16 \cdot (7 + 1) - 4 - 1}{16} \right\rceil + 1 = 9
 
-where 16 is ``SamplesPerTick``, 3 is ``PacerBlankStart`` and 4 is
+where 16 is ``SamplesPerTick``, 7 is ``PacerBlankStart`` and 4 is
 ``PacerSettleSamples``.
 
 Registers

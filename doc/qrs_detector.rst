@@ -150,7 +150,7 @@ before use:
    * - Input
      - Value used
    * - ``rsync_delay_i``
-     - D, clamped to 25..29 (``RsyncDelayMin``, ``RsyncDelayMax``)
+     - D, clamped to 25..25 (``RsyncDelayMin``, ``RsyncDelayMax``)
    * - ``rsync_width_i``
      - w, clamped to 1..191 (``RsyncWidthMax``)
    * - ``refractory_i``
@@ -163,12 +163,14 @@ before use:
      - used as they are
 
 ``RsyncDelayMin`` is ``ConfirmTicks + 1``. ``RsyncDelayMax`` is
-``(84 - TimingTaps) / 2 - 2`` = 29, two ticks below the largest D that keeps
-the latency of a perfectly placed apex under 50 ms, so that an apex placed up
-to two ticks late still meets the limit (see R-sync latency).
+``(84 - 8 - TimingTaps) / 2 - 2`` = 25, two ticks below the largest D that
+keeps the latency of a perfectly placed apex under 50 ms, so that an apex
+placed up to two ticks late still meets the limit (see R-sync latency). The 8
+is the decimator's excision delay line of 64 CIC samples in half ticks. D is
+therefore fixed at 25 for as long as the timing branch carries the 21-tap FIR.
 ``RsyncWidthMax`` is 191. Two rises are at least ``RefractoryFloor - (RsyncDelayMax -
-RsyncDelayMin)`` = 194 ticks apart, because fiducials are at least 198 ticks
-apart and D can fall by at most 4 between them, so every pulse falls before
+RsyncDelayMin)`` = 198 ticks apart, because fiducials are at least 198 ticks
+apart and D cannot change between them, so every pulse falls before
 the next one rises and each beat gives its own edge.
 
 Tick timing
@@ -417,7 +419,7 @@ reported and at a pause expiry.
 Delay line
 ^^^^^^^^^^
 
-The detector also keeps ``p`` of the last 35 ticks (``RsyncDelayMax + 6``),
+The detector also keeps ``p`` of the last 31 ticks (``RsyncDelayMax + 6``),
 eligible or not, for the fit. Entries are zero after reset and ``clear_i``,
 so a fit point older than the first tick after a reset reads 0.
 
@@ -705,27 +707,25 @@ R-sync latency
 
 The tick strobe of the detector comes 121 cycles after the decimator's
 ``sample_valid_o`` (120 in the conditioning engine, 1 in signal quality),
-and a feature at the modulator input reaches ``sample_valid_o`` 72,448
-cycles later (see the decimator page). The timing branch adds its group
+and a feature at the modulator input reaches ``sample_valid_o`` 105,216
+cycles later, 32,768 of them in the excision delay line (see the decimator
+page). The timing branch adds its group
 delay G = (``TimingTaps`` - 1) / 2 = 10 ticks, so the latency from the R apex
 at the modulator input to the rising edge of ``rsync_o`` is
 
-``76,693 + 8192 * (G + D - 1)`` cycles, or 9.362 ms + (G + D - 1) ms.
+``109,461 + 8192 * (G + D - 1)`` cycles, or 13.362 ms + (G + D - 1) ms.
 
 .. list-table::
    :header-rows: 1
 
    * - Mains setting
      - Timing delay G
-     - Latency at D = 25 (reset)
-     - Latency at D = 29 (largest)
+     - Latency at D = 25 (reset, the only value)
    * - 50 Hz
      - 10 ticks
-     - 43.36 ms
      - 47.36 ms
    * - 60 Hz
      - 10 ticks
-     - 43.36 ms
      - 47.36 ms
 
 The latency does not depend on the high-pass or low-pass setting or on the

@@ -331,7 +331,7 @@ records, and ``make test`` keeps the shorter tests of the same targets.
    * - ``top_pacer_corners``
      - pacer spikes before, on and after R waves and in the refractory period
    * - ``top_pacer_record``
-     - a paced record through the real pacer path, marks counted in ``PACER_COUNT`` (known failure on the detection statistics)
+     - a paced record through the real pacer path and excision, marks counted in ``PACER_COUNT``
    * - ``top_lead_off_window``
      - lead-off for 60 ms inside a beat's window, with the lead restored and joined again without a false detection
 
@@ -397,11 +397,11 @@ records of ``dv/lists/regress``, named in the last column.
      - ``regs_reset``, ``regs_access``, ``regs_errors``, ``regs_pulses``, ``regs_timebase``, ``regs_irq``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``regs_learn_ticks``, ``regs_all_seed7``, ``regs_header``, ``regs_lead_return``
      - none
    * - Decimator
-     - CIC and FIR response, saturation, run and clear, timing branch
+     - CIC and FIR response behind the 64-sample excision delay line, saturation, run and clear, timing branch
      - ``decimator_saturation``, ``decimator_sine``, ``decimator_random``, ``decimator_stopband``, ``decimator_run_clear``, ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``decimator_timing_switch``
      - none
    * - Pacer detector
-     - pulse widths and sizes, railed pulses and rails, biphasic pulses and pulse pairs, noise and bursts, windows, lead-off, register controls
+     - pulse widths and sizes, railed pulses and rails, biphasic pulses and pulse pairs, noise and bursts, windows, span messages, lead-off, register controls
      - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``, ``pacer_rail_pulses``, ``pacer_long_rails``, ``pacer_biphasic``, ``pacer_pulse_pairs``, ``pacer_width_change``, ``pacer_rail_flip``, ``pacer_large_biphasic``
      - none
    * - Conditioning engine
@@ -424,6 +424,10 @@ records of ``dv/lists/regress``, named in the last column.
      - the signal path model against the unit models, and the RTL signal path against it
      - ``signal_model_modulator``, ``signal_model_ecg_source``, ``signal_model_ecg_mixed``, ``signal_model_decimator``, ``signal_model_timing_branch``, ``signal_model_pacer``, ``signal_model_cond``, ``signal_model_quality``, ``signal_model_qrs``, ``signal_model_qrs_noisy``, ``signal_model_timing``, ``signal_model_chain``, ``signal_model_apb``, ``signal_model_pacer_chain_short``, ``signal_path_ecg``, ``signal_path_commit``, ``signal_path_clear``, ``signal_path_run``, ``signal_path_lead_off``, ``signal_path_quality``, ``signal_path_detector``
      - ``signal_model_rsync``, ``signal_model_pacer_chain``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``signal_path_rsync_select_07``, ``signal_path_rsync_min_delay``, ``signal_path_mains_change``, ``signal_path_paced_a``, ``signal_path_paced_b``, ``signal_path_pacer_false``, ``signal_path_pacer_false_b``
+   * - Pacer pulse excision
+     - the RTL signal path against the excision model on paced records, and the paced detection sweep
+     - ``decimator_excision``, ``signal_model_excision``, ``signal_path_excision_worked``, ``signal_path_excision_fast_overshoot``, ``signal_path_excision_biphasic``, ``signal_path_excision_full_scale``, ``signal_path_excision_full_scale_lead``, ``signal_path_excision_pairs``, ``signal_path_excision_pairs_tails``, ``signal_path_excision_overshoot``, ``signal_path_excision_overshoot_same``, ``signal_path_excision_on_r``, ``signal_path_excision_learning``, ``signal_path_excision_notch``, ``signal_path_excision_clear``, ``signal_path_paced_sweep_short``
+     - ``signal_path_paced_sweep_00`` to ``signal_path_paced_sweep_07``, ``signal_path_excision_pairs_long``, ``signal_path_excision_full_scale_long``
    * - Lifting engine
      - in-place lifting, exact reconstruction, clear, snippet reads
      - ``lifting_random``, ``lifting_full_scale``, ``lifting_inverse``, ``lifting_clear``, ``lifting_snippet_reader``
@@ -452,6 +456,83 @@ records of ``dv/lists/regress``, named in the last column.
      - the rhythm and snippet models against their pages and the rhythm RTL
      - ``record_model_rate``, ``record_model_patterns``, ``record_model_timing``, ``record_model_snippet``, ``record_model_classifier``, ``record_model_rhythm_rtl``
      - none
+
+Pacer pulse excision
+--------------------
+
+The excision of pacer pulses in the decimator is checked where its output is
+used, on the signal path. Every test in ``dv/lists/excision.txt`` runs a paced
+record of the mixed ECG source through behavioural modulators into the RTL
+chain from the decimator to the QRS detector and into the signal model, and
+compares every CIC sample, tick sample, conditioned sample, timing sample,
+pacer mark, blanking window and fiducial with the model bit for bit. The model
+(``dv/model/rbl_excision_model.svh``) follows the excision section of the
+decimator page, so a mismatch in a decimator output points at the excision
+unit or its span message. A test also fails when no span was excised. It
+prints the spans, the tails and the rejected overshoots, and the detection
+figures of the record, which it does not score.
+
+``signal_model_excision`` checks the model itself on CIC samples. Without a
+mark every word leaves the line exactly 64 samples later, and a 40 mV, 1 ms
+pulse with a -10 mV overshoot of 4 ms on a flat baseline must come out within
+2 % of the overshoot (the model gives 831 LSB, 1.1 %). It also checks the ends
+of the decay table and the sine against their formulas. It then logs a record
+of 60,000 samples with pulses, close pairs, overshoots, a mains change and an
+unusable lead, and ``dv/unit/decimator/check_excision_model.py`` recomputes
+every word that left the line with ``dv/unit/decimator/excision_model.py``, a
+second implementation of the decimator page in Python.
+
+``decimator_excision`` drives span messages straight into the decimator, as
+the pacer detector would send them, for paced pulses with overshoots on a
+mains signal. Some pulses are followed 12 to 30 samples after their end by a
+short one decided 10 samples after its onset, so that a close comes while the
+first pulse's decay measurement is pending. One lead is unusable for 60 ticks,
+another is railed by some pulses, and the mains setting changes. The
+post-check runs the same Python excision on the logged CIC samples, spans,
+usable flags and settings, filters the words that leave the line and compares
+every tick sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Record and pulses
+   * - ``signal_path_excision_worked``
+     - every pulse 40 mV and 1 ms with a -10 mV overshoot of exactly 4 ms
+   * - ``signal_path_excision_fast_overshoot``
+     - as above with a 0.25 ms overshoot, faster than the decay table, so every fit is rejected, and a pulse every 0.35 s
+   * - ``signal_path_excision_biphasic``
+     - biphasic pulses, half of them with an overshoot of 4 to 100 ms and up to a quarter of the pulse
+   * - ``signal_path_excision_full_scale``, ``signal_path_excision_full_scale_long``
+     - 40 % of the pulses 150 to 300 mV, past full scale, half with overshoots
+   * - ``signal_path_excision_full_scale_lead``
+     - pulses on lead 0 only, half of them past full scale
+   * - ``signal_path_excision_pairs``, ``signal_path_excision_pairs_tails``, ``signal_path_excision_pairs_long``
+     - every pulse followed by a second one 4 to 80 ms later, without and with overshoots of 4 to 100 ms, so that a new mark closes inside a decay measurement and two tails share a lead
+   * - ``signal_path_excision_overshoot``, ``signal_path_excision_overshoot_same``
+     - every pulse with an overshoot of 4 to 100 ms and 2.5 to 25 % of the pulse, of the opposite sign and of the same sign
+   * - ``signal_path_excision_on_r``
+     - 40 % of the beats with a pulse on the R wave
+   * - ``signal_path_excision_learning``
+     - a pulse every 0.35 s from 0.4 s through the detector's learning period (``+placed_until``)
+   * - ``signal_path_excision_notch``
+     - overshoots on every pulse and a change of the notch setting at 2.5 s, which moves the mains tracker's phase step
+   * - ``signal_path_excision_clear``
+     - a soft reset at 2 s with pulses 12 ms and 90 ms after it
+
+The paced detection sweep (``+test=paced_sweep``) runs ten paced records of
+the generator of ``signal_path_paced_a`` through the signal model, with the
+pacer detector model marking the pulses and the excision model removing them,
+and matches the fiducials with the true beats within 100 ms from 2.8 s on. It
+prints every miss and false detection with the nearest pulse, and the totals
+per filter setting. It passes when sensitivity and positive predictivity both
+reach 99.5 %. ``signal_path_paced_sweep_short`` runs ten records of 6 s at
+select 0x00 in ``make test``. ``make regress`` runs ten records of 24 s at each
+of the eight settings (``signal_path_paced_sweep_00`` to
+``signal_path_paced_sweep_07``), at least 300 beats per setting. Each record
+is drawn from its own seed, so you can repeat one with ``+first_record=r
++records=1``.
 
 Design review
 -------------
