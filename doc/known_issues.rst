@@ -82,6 +82,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on most units
-     - The layout target is every unit routed with no DRC violation and no negative setup or hold slack at both corners. Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so is ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out, all measured on earlier RTL (before the lead return, and before pacer excision and the register clamp of D). The other units were attempted in several runs of ``make pnr UNIT=...`` on copies of the RTL of the time, at a lower priority on this 8-core, 24 GB machine beside test and design jobs, and none completed. The last runs went as follows. The record writer, the reduced tree engine and ``rbl_qrs_search`` were in detailed routing (the record writer with 957 violations at 30 % of its first iteration, the tree engine's earlier detailed routing having run for over two hours). The lifting engine's detailed routing was stopped by the out-of-memory killer at 8 GB in one run, and its next run was stopped in global routing to keep memory for the test runs. The decimator's and the pacer detector's layouts were stopped because pacer excision changed both, and ``rbl_qrs_output``'s because the QRS detector's lines follow the D range. The conditioning engine, the reduced model store, the beat tracker and four of the QRS detector's children were never laid out. Hold repair at the slow corner takes most of the time before routing (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner, and detailed routing of a unit above about 15,000 cells takes hours at the priority these runs had. The best figure is therefore five of the nineteen parts (twelve units and the seven children of the QRS detector) passing. Two steps are left for a machine the flow can have to itself: an input minimum delay referred to the clock tree's latency at each corner, which would remove most hold buffers, and one layout at a time for units whose detailed routing passes 6 GB.
+     - The layout target is every unit routed with no DRC violation and no negative setup or hold slack at both corners. Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so are ``rbl_qrs_span`` and ``rbl_qrs_search``, two of the seven children by which the QRS detector is laid out, all measured on earlier RTL (before the lead return, and before pacer excision and the register clamp of D). The other units were attempted in several runs of ``make pnr UNIT=...`` on copies of the RTL of the time, at a lower priority on this 8-core, 24 GB machine beside test and design jobs, and none completed. The last runs went as follows. ``rbl_qrs_search`` passed (see the README). The record writer and the reduced tree engine were in detailed routing (the record writer with 957 violations at 30 % of its first iteration, the tree engine's earlier detailed routing having run for over two hours). The lifting engine's detailed routing was stopped by the out-of-memory killer at 8 GB in one run, and its next run was stopped in global routing to keep memory for the test runs. The decimator's and the pacer detector's layouts were stopped because pacer excision changed both, and ``rbl_qrs_output``'s because the QRS detector's lines follow the D range. The conditioning engine, the reduced model store, the beat tracker and four of the QRS detector's children were never laid out. Hold repair at the slow corner takes most of the time before routing (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner, and detailed routing of a unit above about 15,000 cells takes hours at the priority these runs had. The best figure is therefore six of the nineteen parts (twelve units and the seven children of the QRS detector) passing. Two steps are left for a machine the flow can have to itself: an input minimum delay referred to the clock tree's latency at each corner, which would remove most hold buffers, and one layout at a time for units whose detailed routing passes 6 GB.
    * - ``make gates``, the top-level test on the netlist
      - The test has not been run on a current netlist. The last attempt ran ``make synth`` and then ``make gates`` in a copy of the RTL before pacer excision, at a lower priority beside the design and test jobs; it was stopped in the synthesis step's ABC mapping after 85 minutes (8 CPU minutes), because the RTL was about to change and ``make gates`` refuses a netlist older than the RTL. A second ``make gates`` on the netlist of the RTL with the lead return (349,690 cells in ``make synth``, before the FIR histories moved to macros) was stopped during the Yosys flattening to free memory for other jobs. The first run, on the netlist before the lead return (347,776 cells), went as follows. ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.

@@ -219,12 +219,13 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) | `make pnr UNIT=rbl_snippet_reader` |
 | `rbl_signal_quality` | 9,751 | 1,347 | 83.5 / 84.3 ns | 68.3 / 5.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_signal_quality` |
 | `rbl_qrs_span` (QRS detector) | 2,184 | 259 | 46.5 / 47.5 ns | 36.6 / 22.1 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` |
+| `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_search` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
 learning-length change, and the others on the RTL that blocks a model swap in a
 clear cycle. The child cell counts are from the same RTL, except that of
-`rbl_qrs_decision`, which comes from the first RTL that contains it. The units
+`rbl_qrs_decision`, which comes from the first RTL that contains it. The `rbl_qrs_search` row was measured on the RTL before pacer excision, which is the same for that child. The units
 that are not listed have not completed a layout, which the known issues list as a missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
