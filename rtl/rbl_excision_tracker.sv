@@ -46,13 +46,11 @@ module rbl_excision_tracker
   weight_t [NumLeads-1:0] copy_cos_q;
   weight_t [NumLeads-1:0] copy_sin_q;
   error_t error_q;
-  weight_t cos_step;
-  weight_t sin_step;
+  weight_t weight_step;
 
   // Error of the leaving word against the updated mean and the estimate
   assign error_o = error_t'(level_t'(word_i) - level_t'(mean_q[lead_i] >>> MeanShift) - level_t'(estimate_i));
-  assign cos_step = weight_t'(product_i >>> SineBits);
-  assign sin_step = weight_t'(product_i >>> SineBits);
+  assign weight_step = weight_t'(product_i >>> SineBits);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,10 +72,10 @@ module rbl_excision_tracker
         error_q <= error_o;
       end
       if (cos_update_i) begin
-        weight_cos_q[lead_i] <= weight_cos_q[lead_i] + cos_step;
+        weight_cos_q[lead_i] <= weight_cos_q[lead_i] + weight_step;
       end
       if (sin_update_i) begin
-        weight_sin_q[lead_i] <= weight_sin_q[lead_i] + sin_step;
+        weight_sin_q[lead_i] <= weight_sin_q[lead_i] + weight_step;
       end
 
       // Keep the weights of a trigger strobe for the jobs it starts
@@ -98,7 +96,7 @@ module rbl_excision_tracker
 `ifndef SYNTHESIS
   a_weight_step_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cos_update_i || sin_update_i |-> (product_i >>> SineBits) == ProductWidth'(cos_step));
+    cos_update_i || sin_update_i |-> (product_i >>> SineBits) == ProductWidth'(weight_step));
 
   a_error_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
