@@ -22,9 +22,9 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-# CI lists, and the long statistical records that only make regress runs
+# The CI tier, and the tests that only make regress adds to it
 TEST_LISTS = $(wildcard dv/lists/*.txt)
-REGRESS_LISTS = $(wildcard dv/lists/regress/*.txt)
+REGRESS_LISTS = $(TEST_LISTS) $(wildcard dv/lists/regress/*.txt)
 
 # Verilator -O3, --x-assign fast and C++ -O3 each gained 2 % or less on the top-level bench, and
 # --threads 2 ran it three times slower, so the flags below stay
@@ -74,7 +74,7 @@ test:
 	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) COVERAGE=$(COVERAGE) PYTHON=$(PYTHON) \
 	  bash scripts/run_tests.sh $(TEST_LISTS)
 
-# Long statistical records, outside CI
+# Every test of the project, the CI tier included, outside CI
 regress:
 	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) COVERAGE=$(COVERAGE) PYTHON=$(PYTHON) \
 	  bash scripts/run_tests.sh $(REGRESS_LISTS)

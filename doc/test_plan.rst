@@ -381,8 +381,12 @@ Unit tests
 ----------
 
 Each unit page lists its tests with their stimulus. ``make test`` runs the
-lists in ``dv/lists``, and ``make regress`` also runs the long statistical
-records of ``dv/lists/regress``, named in the last column.
+lists in ``dv/lists``, which form the CI tier. ``make regress`` runs those and
+the lists in ``dv/lists/regress``, named in the last column: the long
+statistical records, and the signal path records that take more than about
+100 CPU seconds each. The signal path tests kept in the CI tier take 75 to 100
+CPU seconds each. You run ``make regress`` in full before a release, and the
+lists behind a changed unit or model whenever that unit or model changes.
 
 .. list-table::
    :header-rows: 1
@@ -422,12 +426,12 @@ records of ``dv/lists/regress``, named in the last column.
      - none
    * - Signal model and signal path
      - the signal path model against the unit models, and the RTL signal path against it
-     - ``signal_model_modulator``, ``signal_model_ecg_source``, ``signal_model_ecg_mixed``, ``signal_model_decimator``, ``signal_model_timing_branch``, ``signal_model_pacer``, ``signal_model_cond``, ``signal_model_quality``, ``signal_model_qrs``, ``signal_model_qrs_noisy``, ``signal_model_timing``, ``signal_model_chain``, ``signal_model_apb``, ``signal_model_pacer_chain_short``, ``signal_path_ecg``, ``signal_path_commit``, ``signal_path_clear``, ``signal_path_run``, ``signal_path_lead_off``, ``signal_path_quality``, ``signal_path_detector``
-     - ``signal_model_rsync``, ``signal_model_pacer_chain``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``signal_path_rsync_select_07``, ``signal_path_rsync_min_delay``, ``signal_path_mains_change``, ``signal_path_paced_a``, ``signal_path_paced_b``, ``signal_path_pacer_false``, ``signal_path_pacer_false_b``
+     - ``signal_model_modulator``, ``signal_model_ecg_source``, ``signal_model_ecg_mixed``, ``signal_model_decimator``, ``signal_model_timing_branch``, ``signal_model_pacer``, ``signal_model_cond``, ``signal_model_quality``, ``signal_model_qrs``, ``signal_model_qrs_noisy``, ``signal_model_timing``, ``signal_model_chain``, ``signal_model_apb``, ``signal_model_pacer_chain_short``, ``signal_path_ecg``, ``signal_path_commit``, ``signal_path_run``
+     - ``signal_path_clear``, ``signal_path_lead_off``, ``signal_path_quality``, ``signal_path_detector``, ``signal_model_rsync``, ``signal_model_pacer_chain``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``signal_path_rsync_select_07``, ``signal_path_rsync_min_delay``, ``signal_path_mains_change``, ``signal_path_paced_a``, ``signal_path_paced_b``, ``signal_path_pacer_false``, ``signal_path_pacer_false_b``
    * - Pacer pulse excision
      - the RTL signal path against the excision model on paced records, and the paced detection sweep
-     - ``decimator_excision``, ``signal_model_excision``, ``signal_path_excision_worked``, ``signal_path_excision_fast_overshoot``, ``signal_path_excision_biphasic``, ``signal_path_excision_full_scale``, ``signal_path_excision_full_scale_lead``, ``signal_path_excision_pairs``, ``signal_path_excision_pairs_tails``, ``signal_path_excision_overshoot``, ``signal_path_excision_overshoot_same``, ``signal_path_excision_on_r``, ``signal_path_excision_learning``, ``signal_path_excision_notch``, ``signal_path_excision_clear``, ``signal_path_paced_sweep_short``
-     - ``signal_path_paced_sweep_00`` to ``signal_path_paced_sweep_07``, ``signal_path_excision_pairs_long``, ``signal_path_excision_full_scale_long``
+     - ``decimator_excision``, ``signal_model_excision``, ``signal_path_paced_sweep_short``
+     - ``signal_path_excision_worked``, ``signal_path_excision_fast_overshoot``, ``signal_path_excision_biphasic``, ``signal_path_excision_full_scale``, ``signal_path_excision_full_scale_lead``, ``signal_path_excision_pairs``, ``signal_path_excision_pairs_tails``, ``signal_path_excision_overshoot``, ``signal_path_excision_overshoot_same``, ``signal_path_excision_on_r``, ``signal_path_excision_learning``, ``signal_path_excision_notch``, ``signal_path_excision_clear``, ``signal_path_paced_sweep_00`` to ``signal_path_paced_sweep_07``, ``signal_path_excision_pairs_long``, ``signal_path_excision_full_scale_long``
    * - Lifting engine
      - in-place lifting, exact reconstruction, clear, snippet reads
      - ``lifting_random``, ``lifting_full_scale``, ``lifting_inverse``, ``lifting_clear``, ``lifting_snippet_reader``
@@ -461,7 +465,8 @@ Pacer pulse excision
 --------------------
 
 The excision of pacer pulses in the decimator is checked where its output is
-used, on the signal path. Every test in ``dv/lists/excision.txt`` runs a paced
+used, on the signal path. Every ``signal_path_excision_*`` test (in
+``make regress``, about 220 CPU seconds each) runs a paced
 record of the mixed ECG source through behavioural modulators into the RTL
 chain from the decimator to the QRS detector and into the signal model, and
 compares every CIC sample, tick sample, conditioned sample, timing sample,

@@ -179,11 +179,12 @@ wait
 passed=0
 failed=0
 known_failed=0
-cpu_total=0
+test_cpu=0
+build_cpu=0
 for name in "${names[@]}"; do
   result=FAIL
   [[ -f "$build/results/$name" ]] && read -r result < "$build/results/$name"
-  [[ -s "$build/times/$name" ]] && cpu_total=$((cpu_total + $(< "$build/times/$name")))
+  [[ -s "$build/times/$name" ]] && test_cpu=$((test_cpu + $(< "$build/times/$name")))
   if [[ $result == PASS ]]; then
     passed=$((passed + 1))
     echo "PASS  $name"
@@ -196,8 +197,20 @@ for name in "${names[@]}"; do
     tail -15 "$build/logs/$name.log" 2>/dev/null
   fi
 done
-for bench in "${!build_key[@]}"; do
-  cpu_total=$((cpu_total + $(cpu_seconds "$build/cpu/build_$bench")))
+
+# Report the CPU seconds of every build and the ten longest tests
+echo
+echo "builds, CPU seconds:"
+for bench in $(printf '%s\n' "${!build_key[@]}" | sort); do
+  cpu=$(cpu_seconds "$build/cpu/build_$bench")
+  build_cpu=$((build_cpu + cpu))
+  printf '  %-22s %6d\n' "$bench" "$cpu"
+done
+echo "longest tests, CPU seconds:"
+for name in "${names[@]}"; do
+  [[ -s "$build/times/$name" ]] && echo "$(< "$build/times/$name") $name"
+done | sort -nr | head -10 | while read -r cpu name; do
+  printf '  %-40s %6d\n' "$name" "$cpu"
 done
 
 # Mark the coverage data for make coverage
@@ -206,6 +219,7 @@ if (( coverage )); then
 fi
 
 echo "known failures: $known_failed"
-echo "wall time $SECONDS s, cpu time $cpu_total s with builds"
+echo "cpu time: tests $test_cpu s, builds $build_cpu s, sum $((test_cpu + build_cpu)) s"
+echo "wall time $SECONDS s"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -78,22 +78,30 @@ make lint elab test coverage formal mutants
 
 - `make lint` runs Verilator `-Wall` and slang on the shipped build
   (`rtl/rbl_sim.f`); every waiver in `rtl/lint.vlt` carries its reason.
-- `make test` builds every testbench once with Verilator (assertions on,
-  random initial state, line, branch and cover point counts) and runs every
-  test listed in `dv/lists/*.txt` on fixed seeds, in parallel, longest first.
-  A test named in `dv/known_failures.txt` is listed in the known issues and is
-  reported without failing the run. The runner records each test's CPU time.
+- `make test` is the CI tier. It builds every testbench once with Verilator
+  (assertions on, random initial state, line, branch and cover point counts)
+  and runs every test listed in `dv/lists/*.txt` on fixed seeds, in parallel,
+  longest first: every unit bench's directed and random tests, a shorter test
+  for every target of the requirements, the shortest signal path records and,
+  at the top level, the end-to-end path, the corner cases, the resets, the
+  verdict budget, one R-sync rate and one paced record. A test named in
+  `dv/known_failures.txt` is listed in the known issues and is reported
+  without failing the run. The runner prints each test's CPU seconds, the CPU
+  seconds of every build, the ten longest tests and the sums.
 - `make coverage` merges the coverage data of the last `make test` and fails
   below 90 % of lines or branches for the whole design, or on a cover point
   with no hits. It reports every unit and every cover point, and every
   exclusion is in `dv/coverage_waivers.txt` with its reason.
 - `make formal` runs the SymbiYosys proofs of `formal/` (see `formal.rst`),
   and an undecided or timed-out proof fails.
-- `make regress` (outside CI) runs the long statistical records of
-  `dv/lists/regress/`: QRS statistics on the long detector records, R-sync
-  spread on mixed records and over every filter setting, the paced records
-  through the pacer path, pacer marks in noise and heart-rate events at
-  30 bpm. CI keeps a shorter test of each of these targets.
+- `make regress` (outside CI) runs every test of the project: the CI tier
+  and the lists of `dv/lists/regress/`, which hold the long statistical
+  records (QRS statistics, R-sync spread on mixed records and over every
+  filter setting, the paced records through the pacer path, pacer marks in
+  noise), the signal path records past about 100 CPU seconds and the other
+  top-level tests. Run it in full before a release, and the lists behind a
+  unit or model whenever that unit or model changes. The test plan gives the
+  tier of every test.
 - `make elab` reads the whole design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make mutants` applies each deliberate test bug of `dv/mutants.tsv` to a
