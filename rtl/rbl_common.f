@@ -31,4 +31,8 @@ rtl/rbl_excision_phase.sv
 rtl/rbl_excision_tails.sv
 rtl/rbl_excision_tracker.sv
 rtl/rbl_excision_divider.sv
+rtl/rbl_excision_decay.sv
+rtl/rbl_excision_fill.sv
+rtl/rbl_excision_line.sv
+rtl/rbl_excision_mains.sv
 rtl/rbl_excision.sv

@@ -4,7 +4,7 @@ module rbl_excision_tails
   import rbl_pkg::*;
 #(
     localparam int unsigned WordWidth    = CicWidth,
-    localparam int unsigned TailWidth    = 32,
+    localparam int unsigned TailWidth    = ExcisionTailWidth,
     localparam int unsigned FactorWidth  = 18,
     localparam int unsigned ProductWidth = 55,
     localparam int unsigned MulAWidth    = 36,
@@ -44,12 +44,11 @@ module rbl_excision_tails
 );
 
   localparam int unsigned IndexWidth = SpanIndexWidth;
-  localparam int unsigned LevelWidth = 30;
+  localparam int unsigned LevelWidth = ExcisionLevelWidth;
   localparam int unsigned AgeWidth = 15;
   localparam int unsigned TailFraction = 8;
   localparam int unsigned TailLimit = 16384;
   localparam int unsigned TailHandover = 4;
-  localparam int unsigned CicLimit = 1 << 20;
 
   typedef logic signed [WordWidth-1:0] word_t;
   typedef logic signed [LevelWidth-1:0] level_t;
@@ -88,23 +87,8 @@ module rbl_excision_tails
   tail_t stepped_pending;
   tail_t stepped_start;
 
-  // Signed distance of two sample numbers modulo 128
-  function automatic logic signed [IndexWidth-1:0] ahead(index_t later, index_t earlier);
-    return $signed(later - earlier);
-  endfunction
-
-  function automatic word_t clamp_word(level_t value);
-    if (value > level_t'(CicLimit)) return word_t'(CicLimit);
-    if (value < -level_t'(CicLimit)) return -word_t'(CicLimit);
-    return word_t'(value);
-  endfunction
-
   function automatic level_t round_tail(tail_t value);
     return level_t'((value + tail_t'(1 << (TailFraction - 1))) >>> TailFraction);
-  endfunction
-
-  function automatic tail_t magnitude(tail_t value);
-    return value[TailWidth-1] ? -value : value;
   endfunction
 
   // Step a tail from the product of its magnitude and factor, rounding the magnitude down
@@ -135,7 +119,7 @@ module rbl_excision_tails
       end else if (second == '0) begin
         take_slot = 2'b10;
         second = pending_tail_q[slot_lead_i];
-      end else if (magnitude(first) < magnitude(second)) begin
+      end else if (tail_magnitude(first) < tail_magnitude(second)) begin
         take_slot = 2'b01;
         second = second + first;
         first = pending_tail_q[slot_lead_i];
@@ -166,13 +150,13 @@ module rbl_excision_tails
 
   // Multiplier operands: the magnitude of the tail the next step needs, and its factor
   always_comb begin
-    mul_a_o = mul_a_t'(magnitude(input_tail[0]));
+    mul_a_o = mul_a_t'(tail_magnitude(input_tail[0]));
     mul_b_o = mul_b_t'({1'b0, input_factor});
     if (step_first_i) begin
-      mul_a_o = mul_a_t'(magnitude(tail_q[slot_lead_i][1]));
+      mul_a_o = mul_a_t'(tail_magnitude(tail_q[slot_lead_i][1]));
       mul_b_o = mul_b_t'({1'b0, factor_q[slot_lead_i][1]});
     end else if (loop_issue_i) begin
-      mul_a_o = mul_a_t'(magnitude(pending_tail_q[loop_lead_i]));
+      mul_a_o = mul_a_t'(tail_magnitude(pending_tail_q[loop_lead_i]));
       mul_b_o = mul_b_t'({1'b0, pending_factor_q[loop_lead_i]});
     end
   end

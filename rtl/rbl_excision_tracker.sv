@@ -106,6 +106,25 @@ module rbl_excision_tracker
   a_copy_outside_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     copy_i |-> !(cos_update_i || sin_update_i || mean_i));
+
+  // Ranges the recursions can reach, with every word within 2^20
+  localparam mean_t MeanLimit = mean_t'(1) <<< (MeanWidth - 2);
+  localparam weight_t WeightLimit = weight_t'(1) <<< (WeightWidth - 2);
+
+  for (genvar lead = 0; lead < NumLeads; lead++) begin : g_range
+    // The mean settles at 4,096 times the word, so it stays within 2^32
+    a_mean_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mean_q[lead] >= -MeanLimit && mean_q[lead] <= MeanLimit);
+
+    // The update moves the estimate 2^-12 of the way to the word less its mean, which is within
+    // 2^21, and a weight is about 2^12 times its share of the estimate, so the weights stay near
+    // 2^33. The limit leaves a factor of two for the truncated steps.
+    a_weight_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      weight_cos_q[lead] >= -WeightLimit && weight_cos_q[lead] <= WeightLimit
+        && weight_sin_q[lead] >= -WeightLimit && weight_sin_q[lead] <= WeightLimit);
+  end
 `endif
 
 endmodule

@@ -244,6 +244,33 @@ package rbl_pkg;
     span_index_t last_edge;
   } pacer_span_t;
 
+  // Excision line words, levels and tails
+  localparam int unsigned ExcisionLevelWidth = 30;
+  localparam int unsigned ExcisionTailWidth = 32;
+  localparam int unsigned ExcisionWordLimit = 1 << (CicWidth - 2);
+
+  typedef logic signed [CicWidth-1:0] excision_word_t;
+  typedef logic signed [ExcisionLevelWidth-1:0] excision_level_t;
+  typedef logic signed [ExcisionTailWidth-1:0] excision_tail_t;
+
+  // Signed distance of two span sample numbers, modulo 128
+  function automatic logic signed [SpanIndexWidth-1:0] ahead(span_index_t later,
+                                                             span_index_t earlier);
+    return $signed(later - earlier);
+  endfunction
+
+  // Clamp a level to a line word
+  function automatic excision_word_t clamp_word(excision_level_t value);
+    if (value > excision_level_t'(ExcisionWordLimit)) return excision_word_t'(ExcisionWordLimit);
+    if (value < -excision_level_t'(ExcisionWordLimit)) return -excision_word_t'(ExcisionWordLimit);
+    return excision_word_t'(value);
+  endfunction
+
+  // Magnitude of a tail, in the width of the tail, so the most negative value stays negative
+  function automatic excision_tail_t tail_magnitude(excision_tail_t value);
+    return value[ExcisionTailWidth-1] ? -value : value;
+  endfunction
+
   // Beat tracker to tree engine
   typedef struct packed {
     slot_t slot;
