@@ -479,17 +479,48 @@ Constants and widths
    * - decay sums :math:`W_0`, :math:`W_1`, line values
      - 30
 
-Assertions at the end of ``rbl_excision`` check that the overshoot and the
-mains estimate stay within these widths.
+Assertions check that the overshoot (``rbl_excision_fill``) and the mains
+estimate (``rbl_excision_mains``) stay within these widths. The tracker
+(``rbl_excision_tracker``) checks the ranges that its recursions can reach
+with every word within :math:`\pm 2^{20}`. The slow mean settles at 4,096
+times the word, so :math:`|\mu_l| \le 2^{32}`. Each update moves the
+estimate :math:`2^{-12}` of the way towards :math:`y - (\mu_l \gg 12)`,
+which is within :math:`\pm 2^{21}`, and a weight is about :math:`2^{12}`
+times its share of the estimate, so the weights stay near :math:`2^{33}`.
+The check allows :math:`|a_l|, |b_l| \le 2^{34}` to cover the truncated
+steps.
 
 Schedule
 ^^^^^^^^
 
-``rbl_excision`` holds the sequencer, the line RAMs and the span and job
-registers. Its children are ``rbl_excision_tails`` (tail slots, hand-over and
-in-place corrections), ``rbl_excision_tracker`` (weights and slow means),
-``rbl_excision_phase`` (phase counters and the table lookups),
-``rbl_excision_divider`` and the generated ``rbl_excision_table``.
+``rbl_excision`` holds the sequencer, the strobe registers and the output
+words. Each pulse job has its own states in a child, and the sequencer stays
+in one state of its own while the child runs the job. The children are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``rbl_excision_fill``
+     - span of each close, the mains and word sums of its baseline, and the line fill
+   * - ``rbl_excision_decay``
+     - pending measurement, gap choice, decay sums, ratio and table search, kept indices
+   * - ``rbl_excision_tails``
+     - tail slots, hand-over and in-place corrections
+   * - ``rbl_excision_line``
+     - the three line RAMs and their one port
+   * - ``rbl_excision_mains``
+     - the shared multiplier, the mains estimate and the tracker
+   * - ``rbl_excision_tracker``, in ``rbl_excision_mains``
+     - weights and slow means
+   * - ``rbl_excision_phase``, in ``rbl_excision_mains``
+     - phase counters and the lookups of the generated ``rbl_excision_table``
+   * - ``rbl_excision_divider``
+     - restoring divider
+
+The distance modulo 128 (``ahead``), the word clamp (``clamp_word``) and the
+tail magnitude (``tail_magnitude``) are defined once in ``rbl_pkg``.
 
 One sequencer serves the three leads with one 36 by 19-bit signed multiplier,
 whose product is registered before any sum, and one restoring divider. Every
@@ -519,34 +550,48 @@ of a close, the fill.
 
    * - Job, three leads
      - Passes
-     - Cycles
+     - Counted cycles
+     - Measured cycles
      - Deadline
    * - measurement, with the divisions and the table search
      - 99
      - 228
+     - 228 (263 from the strobe)
      - end of its own slot (``a_measure_in_slot``)
    * - mains sums of a close
      - 48
      - 72
+     - 72 (120)
      - end of its own slot
    * - in-place correction, at most 42 words a lead
      - 126
      - 378
+     - 253 (1,579)
      - before sample :math:`m + 4` (``a_handover_complete``)
    * - word sums of a close
      - 0
      - 48
+     - 48 (385)
      - before the fill
    * - fill, :math:`L = 52`
      - 324
      - 580
+     - 463 (652), at :math:`L \le 39`
      - before word :math:`B + 1` leaves, at least 11 slots (``a_line_reach``)
 
 The fill and the correction give way to the slot work between two words, and
 the fill gives way to the correction. The heaviest strobe, a close that also
 makes a measurement and starts its fill, is followed by about 1,300 cycles
-of jobs, which end within three slots. The cycle figures are counted from
-the sequencer's states, not measured.
+of jobs, which end within three slots. The counted cycles follow from the
+states of the sequencer and its children.
+
+The measured cycles are the worst case of the test ``decimator_excision``
+(``make test``, from ``dv/lists/excision.txt``), whose ten spans reach
+:math:`L = 39`. The testbench counts, from probes of the RTL, the cycles that
+the sequencer spends in the states of each job. The figure in parentheses
+runs from the CIC strobe that started the job to its last cycle, and for a
+correction from the strobe of its measurement. The testbench prints both
+figures at the end of the test.
 
 Run and clear
 ^^^^^^^^^^^^^
@@ -853,12 +898,15 @@ the table matches a fresh run of the design script.
    * - ``decimator_timing_switch``
      - setting changed 0, 1, 2, 40, 67 and 5,000 cycles after a tick strobe, a clear 30 cycles into the timing passes
      - pass, every timing sample exact with the setting it reports
+   * - ``decimator_excision``
+     - paced pulses with overshoots and span messages, close pairs, a railed lead, an unusable lead and a mains change, about 1,000 ticks
+     - pass, every tick sample exact against the Python excision model over 10 spans and 25 tails, job cycles in the schedule above
 
 Every test is bit-exact against the model. The tests run with a random initial
 state and assertions on. A gate-level run has not been made.
 
-The decimator bench sends no span message, so it sees the delay line as an
-exact delay of 64 samples. Excision itself is checked on the signal-path bench,
-where the tests of ``dv/lists/excision.txt`` compare every conditioned sample,
-tick-bus sample, timing sample and pacer window of paced records with the
-signal model.
+Only ``decimator_excision`` sends span messages, so every other decimator test
+sees the delay line as an exact delay of 64 samples. Excision on the whole
+signal path is checked on the signal-path bench, where the tests of
+``dv/lists/excision.txt`` compare every conditioned sample, tick-bus sample,
+timing sample and pacer window of paced records with the signal model.

@@ -491,6 +491,9 @@ another is railed by some pulses, and the mains setting changes. The
 post-check runs the same Python excision on the logged CIC samples, spans,
 usable flags and settings, filters the words that leave the line and compares
 every tick sample.
+The testbench also counts the cycles of each excision job from probes of the
+RTL and prints the worst case, which the decimator page gives beside the
+counted figures.
 
 .. list-table::
    :header-rows: 1

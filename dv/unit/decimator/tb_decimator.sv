@@ -162,6 +162,81 @@ module tb_decimator;
     end
   end
 
+  // Cycles of each excision job, measured from the sequencer's state and job flags: the cycles
+  // spent in the job's own states, and the cycles from the CIC strobe that started it to its last
+  // cycle. A correction runs from the end of its measurement to the tail's hand-over, and its strobe
+  // is the measurement's.
+  string job_names[5] = '{"measurement", "mains sums", "correction", "word sums", "fill"};
+  int job_count[5];
+  int job_cycles[5];
+  int job_worst[5];
+  int job_span_worst[5];
+  longint job_strobe[5];
+  longint job_last[5];
+  logic [4:0] job_busy;
+  longint strobe_cycle;
+  int excision_state = -1;
+  int excision_job = -1;
+
+  // Name the job of a sequencer state
+  function automatic int job_of_state(string state);
+    case (state)
+      "Measure": return 0;
+      "Mains": return 1;
+      "LoopRead", "LoopWrite": return 2;
+      "Sums": return 3;
+      "Fill": return 4;
+      default: return -1;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_busy <= '0;
+      excision_state = -1;
+    end else begin
+      logic [4:0] busy;
+      busy = {u_dut.u_excision.fill_job, u_dut.u_excision.sums_job,
+              u_dut.u_excision.handover_armed, u_dut.u_excision.mains_job,
+              u_dut.u_excision.measure_job};
+
+      // Follow the sequencer's state and the latest CIC strobe
+      if (int'(u_dut.u_excision.state_q) != excision_state) begin
+        excision_state = int'(u_dut.u_excision.state_q);
+        excision_job = job_of_state(u_dut.u_excision.state_q.name());
+      end
+      if (u_dut.u_excision.accept) strobe_cycle = cycle;
+
+      // Count each job's cycles from its flag's rise, and keep the worst at its fall
+      for (int job = 0; job < 5; job++) begin
+        if (busy[job] && !job_busy[job]) begin
+          job_cycles[job] = 0;
+          job_strobe[job] = (job == 2) ? job_strobe[0] : strobe_cycle;
+        end
+        if (excision_job == job) begin
+          job_cycles[job]++;
+          job_last[job] = cycle;
+        end
+        if (!busy[job] && job_busy[job]) begin
+          job_count[job]++;
+          if (job_cycles[job] > job_worst[job]) job_worst[job] = job_cycles[job];
+          if (job_cycles[job] > 0 && int'(job_last[job] - job_strobe[job]) > job_span_worst[job])
+            job_span_worst[job] = int'(job_last[job] - job_strobe[job]);
+        end
+      end
+      job_busy <= busy;
+    end
+  end
+
+  // Print the worst case of each job
+  task automatic report_jobs();
+    for (int job = 0; job < 5; job++) begin
+      if (job_count[job] == 0) continue;
+      $display("excision %s: %0d jobs, at most %0d cycles in its states, %0d from its strobe",
+               job_names[job], job_count[job], job_worst[job], job_span_worst[job]);
+    end
+  endtask
+
   // Log the usable flags as the design samples them
   always @(posedge clk) begin
     if (usable !== usable_logged) begin
@@ -635,6 +710,13 @@ module tb_decimator;
         usable <= 3'b111;
         switch_mains(1'b1, 700);
         wait_ticks(420);
+        report_jobs();
+        foreach (job_count[job]) begin
+          if (job_count[job] == 0) begin
+            $display("no excision %s job was measured", job_names[job]);
+            errors++;
+          end
+        end
       end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
