@@ -124,6 +124,8 @@ module rbl_excision_fill
 
   index_t close_start;
   index_t close_end;
+  logic end_in_close;
+  logic end_in_span;
   logic fill_now;
   level_t point_excess;
   logic point_small;
@@ -151,11 +153,9 @@ module rbl_excision_fill
     close_end = span_i.last_edge + index_t'(SettleSamples);
   end
 
-  assign fill_now = (span_i.close && ahead(
-      newest_i, close_end
-  ) >= 0) || (pending_q && ahead(
-      newest_i, span_end_q
-  ) >= 0);
+  assign end_in_close = ahead(newest_i, close_end) >= 0;
+  assign end_in_span = ahead(newest_i, span_end_q) >= 0;
+  assign fill_now = (span_i.close && end_in_close) || (pending_q && end_in_span);
 
   assign baseline_o = (level_t'(base_sum_q[lead_i]) >>> BaseShift) + level_t'(estimate_i)
                     - (level_t'(mains_sum_q[lead_i]) >>> BaseShift);
