@@ -19,7 +19,8 @@ before its RTL (rows 41 to 45), and so were the lead-return restore and join
 rule and the late-beat counter (rows 46 to 53), which build the fix of row 39.
 The pacer detector's rail rule and its later decision of a mark were reviewed
 the same way before their RTL (rows 54 to 58), and so was pacer pulse excision
-in the decimator (rows 59 to 69).
+in the decimator (rows 59 to 69). A code review of the RTL as built found the
+learning restart and the pacer setting cases (rows 70 and 71).
 Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A row whose test does
@@ -379,3 +380,13 @@ not exist yet says so, and the known-issues page lists it.
      - low
      - One formula in cycles on the QRS detector page, with the 32,768 cycles of the line. With the present timing branch it leaves D = 25 only, so ``RSYNC_DELAY`` is clamped to 25..25 until the timing branch without the average is built.
      - ``regs_access`` (the clamp), ``top_rsync_60`` (latency from the modulator input under 50 ms)
+   * - 70
+     - Every lead leaves use for longer than the pause length, so a pause expiry with zero levels restarts learning. The armed bit, set on the quiet ticks before the expiry, is kept. When a complex is under way as the restarted period ends, its smoothed energy is already above the threshold on the first tick past learning, and a detection opens at once with its candidate on the downslope and an R-sync pulse. After a reset this cannot happen, because the bit starts clear.
+     - medium
+     - A learning restart is the last step of its tick and returns the detection state to its reset value: armed bit clear, no open detection, candidate or fallback, levels zero, block entries empty, extremes zero and no search-back candidate. The signal path, the RR history, the anchor, the watermark, the joined leads and the counters are kept, and no fit or R-sync event can be pending. The QRS detector page lists each register.
+     - ``qrs_learn_restart_armed`` (unit, ``make test``), ``top_learn_restart`` (top level, a pause past the timeout restarts learning with a complex in progress when it ends, ``make test``)
+   * - 71
+     - ``PACER_WIDTH`` is read in every sample, also while a mark is open. A 1 + 1 ms biphasic pulse hits at its phase change, about 16 samples after its onset, and a write that lowers the longest width from 36 to 10 in the next samples makes the mark final two samples after the hit, before the second phase ends, so the span sent to the excision leaves out the trailing edge. A write of ``PACER_SLOPE`` or ``PACER_BLANK`` in the same span changes the other leads' hits in the gather or the window.
+     - low
+     - The pacer detector takes ``PACER_SLOPE``, both fields of ``PACER_WIDTH`` and ``PACER_BLANK`` in the sample where a mark opens and holds them until the mark closes, for every lead. A write while a mark is open takes effect in the first sample after it closes. Assertions check that the held settings do not change while a mark is open.
+     - ``pacer_width_onset`` (unit, ``make test``)

@@ -393,17 +393,17 @@ Register map
      - ``PACER_SLOPE``
      - RW
      - see the pacer detector page
-     - [15:0] slope threshold on the first difference of the 16 kHz CIC output
+     - [15:0] slope threshold on the first difference of the 16 kHz CIC output. A write takes effect from the next 16 kHz sample, or, while a pacer mark is open, from the first sample after it closes
    * - 0x188
      - ``PACER_WIDTH``
      - RW
      - see the pacer detector page
-     - [7:0] shortest pulse in 16 kHz samples, clamped to at least 1, and [15:8] longest, clamped to at most 40
+     - [7:0] shortest pulse in 16 kHz samples, clamped to at least 1, and [15:8] longest, clamped to at most 40. A write takes effect as for ``PACER_SLOPE``
    * - 0x18C
      - ``PACER_BLANK``
      - RW
      - see the pacer detector page
-     - [7:0] blanking length in ticks, clamped to at least 1
+     - [7:0] blanking length in ticks, clamped to at least 1. A write takes effect as for ``PACER_SLOPE``
    * - 0x190
      - ``PACER_COUNT``
      - RO
@@ -537,8 +537,8 @@ Requests that meet
      - the detector samples the register in the cycle of its tick strobe, 121 cycles after the timebase takes the tick's index. A write whose access phase comes before that cycle applies to that tick, and one whose access phase is in that cycle or later applies from the next tick
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
-   * - ``PACER_WIDTH`` write while a mark is open
-     - the pacer detector uses the new longest width from the next 16 kHz sample on, for the width test, the guard and the decision of the open mark, so the mark can become final earlier or later, never before the third sample of its gather and never past its onset plus 44 samples
+   * - ``PACER_SLOPE``, ``PACER_WIDTH`` or ``PACER_BLANK`` write while a mark is open
+     - the open mark keeps the values that the pacer detector took in the sample of its first hit, for every lead, and becomes final exactly at its onset plus the held longest width plus 4 samples. The write takes effect in the first 16 kHz sample after the mark closes, so the next mark opens with it
    * - ``PACER_CTRL.ENABLE`` cleared while a mark is open, also in its decision sample
      - the mark is dropped without an event, a count or a window
    * - ``JOIN_QUIET`` write and a detector tick

@@ -105,7 +105,8 @@ cycles, :math:`\tau[n]` is the index that the tick containing sample
 :math:`(\tau, \varphi)`.
 
 ``usable_i``, ``lead_enable_i`` and the register inputs are sampled at the
-accepted strobe. Note that ``usable_i`` describes a tick about nine ticks
+accepted strobe, and an open mark holds the settings it took at its first hit
+(see Settings of a mark). Note that ``usable_i`` describes a tick about nine ticks
 older than the 16 kHz sample, and that it is low after a reset or a soft reset
 until the signal quality unit has delivered its first tick.
 
@@ -276,12 +277,10 @@ sample of its gather, for which
 
    n - n_0 \ge W_{max} + 4
 
-where 4 is ``PacerSettleSamples``. Every register input, :math:`W_{max}`
-included, is taken from the sample being tested, so a write of ``PACER_WIDTH``
-while a mark is open moves its decision. While :math:`W_{max}` does not
-change, the decision is exactly sample :math:`n_0 + W_{max} + 4`, and it is
-never later than :math:`n_0 + 44`. The samples from :math:`n_0` to the final
-one form the mark's span.
+where 4 is ``PacerSettleSamples`` and :math:`W_{max}` is the value that the
+mark holds from its first hit. The decision is therefore exactly sample
+:math:`n_0 + W_{max} + 4`, and it is never later than :math:`n_0 + 44`. The
+samples from :math:`n_0` to the final one form the mark's span.
 
 In the final sample every lead of the mark whose sample is railed
 (:math:`r_l[n] > 0`) is taken out of the mark, because a lead still at a rail
@@ -350,6 +349,49 @@ reset or ``run_i`` low.
 which the mark becomes final, with ``mark_o.tick`` and ``mark_o.phase`` set to
 the onset and ``mark_o.leads`` to the leads of the mark. ``count_o`` is
 incremented in the same cycle.
+
+Settings of a mark
+------------------
+
+A mark works with one set of settings from its first hit until it closes, as
+the other units take theirs at a sample boundary. In the accepted sample in
+which a mark opens, the unit takes the four settings below from the register
+inputs at that sample's strobe and holds them. In every later sample of the
+mark, up to and including the one in which it closes, every rule on this page
+uses the held values, for every lead, whether or not that lead is in the mark.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Register input
+     - Rules that use it while the mark is open
+   * - :math:`T`
+     - ``slope_threshold_i`` (``PACER_SLOPE``)
+     - rise and fall tests of every lead, and through them the noise sums,
+       the width test and the last edge of the span message
+   * - :math:`W_{min}`
+     - ``width_min_i`` (``PACER_WIDTH`` [7:0])
+     - width test
+   * - :math:`W_{max}`
+     - ``width_max_i`` (``PACER_WIDTH`` [15:8])
+     - width test, guard and the decision
+   * - :math:`L`
+     - ``blank_length_i`` (``PACER_BLANK``)
+     - the window of the mark
+
+The clamps of :math:`W_{min}`, :math:`W_{max}` and :math:`L` apply to the held
+values. A mark closes in the sample in which it becomes final, whether it is
+emitted or dropped, in an accepted sample with ``enable_i`` low, and at the
+end of its run. In every sample that starts with no mark open, the settings
+come from the register inputs at that sample's strobe.
+
+A write of ``PACER_SLOPE``, ``PACER_WIDTH`` or ``PACER_BLANK`` while a mark is
+open therefore takes effect in the first accepted sample after the mark
+closes. The open mark never sees it, and the next mark opens with it. A write
+while no mark is open takes effect from the next accepted sample.
+``enable_i``, ``lead_enable_i`` and ``usable_i`` are not held and act in every
+sample as given above.
 
 Span message
 ------------

@@ -463,7 +463,8 @@ Learning
 
 A learning period normally lasts ``learn_ticks_i`` ticks (the
 ``LEARN_TICKS`` register, 2,560 after reset). One starts at reset, at
-``clear_i`` and after a pause expiry that restarts learning (see deadlines).
+``clear_i`` and after a pause expiry that restarts learning (see learning
+restart).
 After a pause expiry at tick T, tick T is processed as a tick past learning
 and the first learning tick is T + 1. Learning ticks are never eligible, and
 the detector only records ``smax``, the largest ``s[n]`` over them. The first
@@ -520,7 +521,8 @@ Real-time detection
 The detector holds an armed bit, clear after reset. Any tick that is not a
 learning tick and has ``s[n] < THR`` sets it for the following ticks,
 including ticks inside the refractory period. A tick that reports a fiducial
-clears it, whatever ``s[n]`` is on that tick. A wide complex whose energy
+clears it, whatever ``s[n]`` is on that tick, and so does a learning
+restart. A wide complex whose energy
 already exceeds the threshold when the refractory period ends can therefore
 still open a detection.
 
@@ -821,10 +823,9 @@ fiducial was decided in the tick, the detector acts once:
    the stage becomes 0, ``E = max(E, T + 1)``, the block entries are emptied,
    the extremes return to zero and the signal level decays as in the
    threshold table. The candidate is not held in this case. If ``L`` is zero
-   before the tick, learning restarts from its first tick (``smax`` zero), so
-   that the levels are learned from the record rather than left at the
-   floor. This happens when every lead was out of use or flat through
-   learning.
+   before the tick, learning restarts (see learning restart), so that the
+   levels are learned from the record rather than left at the floor. This
+   happens when every lead was out of use or flat through learning.
 
 A deadline that falls while a detection is open waits until the detection is
 decided, and that decision restarts the timer, so a tick holds either a
@@ -835,6 +836,78 @@ its deadline comes at most ``P + 24`` ticks after A. With P at most 3,000 a
 candidate is therefore at most 3,023 ticks old when it is used, so step 1
 never happens with the clamped pause length. The drop logic is kept so that
 the counter and the pulse are defined.
+
+Learning restart
+^^^^^^^^^^^^^^^^
+
+A learning restart at tick T puts the detection state back where ``rst_ni``
+and ``clear_i`` put it, and keeps the signal path, the history and the
+outputs. Tick T is processed in full as a tick past learning, including the
+pause expiry and step 9 of the order of work, and the restart is the last
+step of the tick. Tick T + 1 is the first learning tick, with a learning count
+of 0. The restart sets the following state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value for tick T + 1
+   * - learning count and ``smax``
+     - 0, learning
+   * - ``SPK`` and ``NPK``
+     - 0
+   * - armed bit
+     - clear
+   * - open detection, candidate, fallback and ``epk``
+     - none, all zero
+   * - block entries
+     - empty
+   * - extremes ``hi_k`` and ``lo_k``
+     - 0
+   * - search-back candidate and stage
+     - none, stage 0
+
+These registers keep their values, or take the values of the pause expiry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value for tick T + 1
+   * - anchor, ``E`` and watermark
+     - as set by the pause expiry (``A + P`` virtual, ``max(E, T + 1)`` and
+       ``A + P - TimingDelay[M[T]]``). The end of learning sets all three
+       again.
+   * - RR history
+     - kept
+   * - ``search_back_count_o``, ``search_back_drop_count_o``,
+       ``late_count_o``, ``fiducial_o``
+     - kept
+   * - low-pass filters and their two-tick history, ``s`` and its last two
+       values, baselines, polarity scores ``Q_k``
+     - kept. The end of learning sets ``Q_k`` again from the extremes.
+   * - use counts, quiet counts and joined bits
+     - kept
+   * - latched timing sample, window in force, ``since``, mains change
+       counter, peak delay line and the previous tick's blanking
+     - kept
+   * - register settings sampled with tick T
+     - kept until the next strobe
+
+No fit and no R-sync event can be pending at a restart, so the restart leaves
+the fit and ``rsync_o`` alone. A pause expiry never falls in the tick of a
+decision, and it comes at least ``PauseMin + ConfirmTicks`` = 424 ticks after
+the anchor. The last pulse falls at tick ``Ft + D - 1 + w``, at most
+``RsyncDelayMax - 1 + RsyncWidthMax`` = 215 ticks after its apex tick, which
+is at or before the anchor. Assertions check that the fit is idle and
+``rsync_o`` low at every pause expiry, and that the armed bit is clear and no
+detection open on the first learning tick after a restart.
+
+Because the armed bit is clear when the restarted learning ends, the first
+tick past learning cannot open a detection, as after a reset. The detector
+arms on the first tick past learning with ``s[n] < THR``, so a complex whose
+smoothed energy is already above the threshold at the end of learning is not
+detected in real time, and the next complex is.
 
 Watermark
 ---------
@@ -971,6 +1044,9 @@ latched timing sample is pending. A tick strobe or timing strobe in the same
 cycle as ``clear_i`` is ignored, and a tick being processed when ``clear_i``
 rises is abandoned.
 
+A learning restart after a pause expiry returns only the detection state and
+keeps the rest (see learning restart).
+
 Order of work in one tick
 -------------------------
 
@@ -991,6 +1067,7 @@ before it:
 8. Search-back deadline.
 9. Armed bit (cleared on a report, else set when past learning and
    ``s[n] < THR``), levels, polarity scores, R-sync events of tick n.
+10. Learning restart, when the pause expiry of step 8 restarts learning.
 
 Structure
 ---------
