@@ -1106,7 +1106,9 @@ child leaves out only the three gates of the lead selection.
        for the R-sync pulse
 
 Every parameter of a child defaults to the value that the detector passes, so
-a child synthesized alone is the one in the design.
+a child synthesized alone is the one in the design. The types that the detector
+and its children share on their ports (the register settings, the event
+counters and the lead index) are defined in ``rbl_qrs_pkg``.
 
 Verification
 ------------

@@ -1,4 +1,5 @@
 rtl/rbl_pkg.sv
+rtl/rbl_qrs_pkg.sv
 rtl/rbl_regs_pkg.sv
 rtl/rbl_regs_access.sv
 rtl/rbl_regs_irq.sv

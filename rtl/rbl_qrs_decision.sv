@@ -2,6 +2,7 @@
 
 module rbl_qrs_decision
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     parameter  int unsigned SmoothWidth    = 38,
     parameter  int unsigned PeakWidth      = 27,
@@ -11,69 +12,69 @@ module rbl_qrs_decision
     localparam int unsigned SinceWidth     = 16,
     localparam int unsigned JoinLevelWidth = SmoothWidth - JoinQuietShift
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           clear_i,
-    input  logic                           tick_valid_i,
-    input  tick_t                          tick_index_i,
-    input  logic      [               5:0] rsync_delay_i,
-    input  logic      [               7:0] rsync_width_i,
-    input  logic      [              11:0] refractory_i,
-    input  logic      [              11:0] pause_i,
-    input  logic      [              11:0] learn_ticks_i,
-    input  logic      [               7:0] join_quiet_i,
-    input  logic                           energy_blank_i,
-    input  logic                           mains_60_i,
-    input  logic                           zero_valid_i,
-    input  logic      [     ZeroWidth-1:0] zero_low_i,
-    input  logic      [     ZeroWidth-1:0] zero_high_i,
-    input  logic      [    SinceWidth-1:0] since_i,
-    input  logic      [               7:0] change_count_i,
-    input  logic                           step_i,
-    input  logic      [   SmoothWidth-1:0] smooth_i,
-    input  logic      [     PeakWidth-1:0] peak_i,
-    input  logic                           span_valid_i,
-    input  logic      [     PeakWidth-1:0] span_value_i,
-    input  logic      [    ShortWidth-1:0] span_tick_i,
-    input  logic                           held_valid_i,
-    input  logic      [   SmoothWidth-1:0] held_stored_i,
-    input  logic                           search_back_i,
-    input  logic                           pause_expiry_i,
-    input  logic      [   SmoothWidth-1:0] held_energy_i,
-    input  logic      [    ShortWidth-1:0] held_tick_i,
-    input  logic      [    ShortWidth-1:0] elapsed_i,
-    output logic      [    ShortWidth-1:0] now_o,
-    output logic                           eligible_o,
-    output logic                           track_o,
-    output logic                           settled_o,
-    output logic                           join_allowed_o,
-    output logic      [JoinLevelWidth-1:0] join_level_o,
-    output logic                           polarity_learn_o,
-    output logic                           polarity_vote_o,
-    output logic                           polarity_forget_o,
-    output logic                           learning_o,
-    output logic                           learn_end_o,
-    output logic                           open_o,
-    output logic                           decide_o,
-    output logic                           candidate_new_o,
-    output logic      [   SmoothWidth-1:0] candidate_energy_o,
-    output logic      [    ShortWidth-1:0] report_tick_o,
-    output logic      [              11:0] pause_o,
-    output logic                           span_empty_o,
-    output logic                           fit_start_o,
-    output logic      [    IndexWidth-1:0] fit_age_o,
-    output logic                           report_o,
-    output fiducial_t                      fiducial_o,
-    output logic                           fit_o,
-    output logic                           pulse_o,
-    output logic      [    ShortWidth-1:0] rise_tick_o,
-    output logic                           watermark_valid_o,
-    output tick_t                          watermark_o,
-    output logic      [               7:0] width_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    input  logic                               tick_valid_i,
+    input  tick_t                              tick_index_i,
+    input  rsync_delay_t                       rsync_delay_i,
+    input  rsync_width_t                       rsync_width_i,
+    input  period_t                            refractory_i,
+    input  period_t                            pause_i,
+    input  period_t                            learn_ticks_i,
+    input  quiet_span_t                        join_quiet_i,
+    input  logic                               energy_blank_i,
+    input  logic                               mains_60_i,
+    input  logic                               zero_valid_i,
+    input  logic          [     ZeroWidth-1:0] zero_low_i,
+    input  logic          [     ZeroWidth-1:0] zero_high_i,
+    input  logic          [    SinceWidth-1:0] since_i,
+    input  change_count_t                      change_count_i,
+    input  logic                               step_i,
+    input  logic          [   SmoothWidth-1:0] smooth_i,
+    input  logic          [     PeakWidth-1:0] peak_i,
+    input  logic                               span_valid_i,
+    input  logic          [     PeakWidth-1:0] span_value_i,
+    input  logic          [    ShortWidth-1:0] span_tick_i,
+    input  logic                               held_valid_i,
+    input  logic          [   SmoothWidth-1:0] held_stored_i,
+    input  logic                               search_back_i,
+    input  logic                               pause_expiry_i,
+    input  logic          [   SmoothWidth-1:0] held_energy_i,
+    input  logic          [    ShortWidth-1:0] held_tick_i,
+    input  logic          [    ShortWidth-1:0] elapsed_i,
+    output logic          [    ShortWidth-1:0] now_o,
+    output logic                               eligible_o,
+    output logic                               track_o,
+    output logic                               settled_o,
+    output logic                               join_allowed_o,
+    output logic          [JoinLevelWidth-1:0] join_level_o,
+    output logic                               polarity_learn_o,
+    output logic                               polarity_vote_o,
+    output logic                               polarity_forget_o,
+    output logic                               learning_o,
+    output logic                               learn_end_o,
+    output logic                               open_o,
+    output logic                               decide_o,
+    output logic                               candidate_new_o,
+    output logic          [   SmoothWidth-1:0] candidate_energy_o,
+    output logic          [    ShortWidth-1:0] report_tick_o,
+    output period_t                            pause_o,
+    output logic                               span_empty_o,
+    output logic                               fit_start_o,
+    output logic          [    IndexWidth-1:0] fit_age_o,
+    output logic                               report_o,
+    output fiducial_t                          fiducial_o,
+    output logic                               fit_o,
+    output logic                               pulse_o,
+    output logic          [    ShortWidth-1:0] rise_tick_o,
+    output logic                               watermark_valid_o,
+    output tick_t                              watermark_o,
+    output rsync_width_t                       width_o
 );
 
   localparam int unsigned LevelDeltaWidth = SmoothWidth + 1;
-  localparam int unsigned LearnWidth = 12;
+  localparam int unsigned LearnWidth = $bits(period_t);
   localparam int unsigned LearnSettleTicks = 384;
   localparam int unsigned SpanAfter = 63;
   localparam int unsigned AgeWidth = 7;
@@ -92,11 +93,11 @@ module rbl_qrs_decision
   typedef struct packed {
     tick_t index;
     logic energy_blank;
-    logic [5:0] delay;
-    logic [7:0] width;
-    logic [11:0] refractory;
-    logic [11:0] pause;
-    logic [LearnWidth-1:0] learn_ticks;
+    rsync_delay_t delay;
+    rsync_width_t width;
+    period_t refractory;
+    period_t pause;
+    period_t learn_ticks;
   } capture_t;
 
   capture_t capture_q;
@@ -130,10 +131,10 @@ module rbl_qrs_decision
   detect_t detect_d;
 
   // Clamped settings
-  logic [5:0] delay;
-  logic [7:0] width;
-  logic [11:0] refractory;
-  logic [11:0] pause;
+  rsync_delay_t delay;
+  rsync_width_t width;
+  period_t refractory;
+  period_t pause;
   logic [LearnWidth-1:0] learn_last;
 
   // Per-tick decisions
@@ -178,6 +179,7 @@ module rbl_qrs_decision
   short_t refractory_end;
   logic learn_end;
   logic learn_settled;
+  logic restart;
   fiducial_t result;
   tick_t watermark_next;
 
@@ -201,23 +203,24 @@ module rbl_qrs_decision
   // Clamp settings
   always_comb begin
     delay = capture_q.delay;
-    if (capture_q.delay < 6'(RsyncDelayMin)) begin
-      delay = 6'(RsyncDelayMin);
-    end else if (capture_q.delay > 6'(RsyncDelayMax)) begin
-      delay = 6'(RsyncDelayMax);
+    if (capture_q.delay < rsync_delay_t'(RsyncDelayMin)) begin
+      delay = rsync_delay_t'(RsyncDelayMin);
+    end else if (capture_q.delay > rsync_delay_t'(RsyncDelayMax)) begin
+      delay = rsync_delay_t'(RsyncDelayMax);
     end
     width = capture_q.width;
     if (capture_q.width == '0) begin
-      width = 8'd1;
-    end else if (capture_q.width > 8'(RsyncWidthMax)) begin
-      width = 8'(RsyncWidthMax);
+      width = rsync_width_t'(1);
+    end else if (capture_q.width > rsync_width_t'(RsyncWidthMax)) begin
+      width = rsync_width_t'(RsyncWidthMax);
     end
-    refractory = (capture_q.refractory < 12'(RefractoryFloor)) ? 12'(RefractoryFloor) : capture_q.refractory;
+    refractory = (capture_q.refractory < period_t'(RefractoryFloor)) ? period_t'(RefractoryFloor)
+                                                                     : capture_q.refractory;
     pause = capture_q.pause;
-    if (capture_q.pause < 12'(PauseMin)) begin
-      pause = 12'(PauseMin);
-    end else if (capture_q.pause > 12'(PauseMax)) begin
-      pause = 12'(PauseMax);
+    if (capture_q.pause < period_t'(PauseMin)) begin
+      pause = period_t'(PauseMin);
+    end else if (capture_q.pause > period_t'(PauseMax)) begin
+      pause = period_t'(PauseMax);
     end
     if (capture_q.learn_ticks < LearnWidth'(LearnTicksMin)) begin
       learn_last = LearnWidth'(LearnTicksMin - 1);
@@ -350,6 +353,9 @@ module rbl_qrs_decision
   // Skip the filter start-up transient, which would hold the threshold above every beat
   assign learn_settled = detect_q.learn_count >= LearnWidth'(LearnSettleTicks);
 
+  // Learn again when a pause expires with the levels at zero
+  assign restart = pause_expiry_i && (level_threshold == '0);
+
   // Signal and noise levels
   always_comb begin
     level_delta_t delta;
@@ -382,7 +388,9 @@ module rbl_qrs_decision
 
   // Tick state
   always_comb begin
+    detect_t restart_state;
     detect_d = detect_q;
+    restart_state = DetectReset;
     if (step_i) begin
       detect_d.smooth_previous = smooth_i;
       detect_d.smooth_older = detect_q.smooth_previous;
@@ -418,17 +426,8 @@ module rbl_qrs_decision
       end
 
       // Pause expiry
-      if (pause_expiry_i) begin
-        if (!eligible_gap[ShortWidth-1]) begin
-          detect_d.eligible_start = next_tick;
-        end
-
-        // Learn again when the levels are zero
-        if (level_threshold == '0) begin
-          detect_d.learning = 1'b1;
-          detect_d.learn_count = '0;
-          detect_d.smooth_max = '0;
-        end
+      if (pause_expiry_i && !eligible_gap[ShortWidth-1]) begin
+        detect_d.eligible_start = next_tick;
       end
 
       // Fiducial report
@@ -440,6 +439,17 @@ module rbl_qrs_decision
         end
         detect_d.open  = 1'b0;
         detect_d.armed = 1'b0;
+      end
+
+      // Restart learning from the reset state, keeping the smoother and blanking history and the
+      // eligible start. A kept armed bit would let a complex under way at the end of learning open
+      // a detection at once.
+      if (restart) begin
+        restart_state.smooth_previous = detect_d.smooth_previous;
+        restart_state.smooth_older = detect_d.smooth_older;
+        restart_state.blank_previous = detect_d.blank_previous;
+        restart_state.eligible_start = detect_d.eligible_start;
+        detect_d = restart_state;
       end
     end
     if (clear_i) begin
@@ -551,6 +561,15 @@ module rbl_qrs_decision
 
   a_levels_ordered :
   assert property (@(posedge clk_i) disable iff (assert_off) threshold >= detect_q.noise_level);
+
+  a_restart_disarmed :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    step_i && restart |=> detect_q.learning && detect_q.learn_count == '0 && !detect_q.armed
+                        && !detect_q.open && detect_q.signal_level == '0
+                        && detect_q.noise_level == '0);
+
+  a_restart_alone :
+  assert property (@(posedge clk_i) disable iff (assert_off) step_i && restart |-> !report);
 `endif
 
 endmodule

@@ -2,37 +2,38 @@
 
 module rbl_qrs_detector
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     parameter rbl_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       clear_i,
-    input  logic                       timing_valid_i,
-    input  sample_t   [  NumLeads-1:0] timing_i,
-    input  logic                       timing_mains_60_i,
-    input  logic                       tick_valid_i,
-    input  tick_bus_t                  tick_i,
-    input  logic      [  NumLeads-1:0] usable_i,
-    input  logic                       blank_valid_i,
-    input  blank_t                     blank_i,
-    input  logic      [  NumLeads-1:0] lead_enable_i,
-    input  logic      [2*NumLeads-1:0] polarity_mode_i,
-    input  logic      [           5:0] rsync_delay_i,
-    input  logic      [           7:0] rsync_width_i,
-    input  logic      [          11:0] refractory_i,
-    input  logic      [          11:0] pause_i,
-    input  logic      [          11:0] learn_ticks_i,
-    input  logic      [           7:0] join_quiet_i,
-    output logic                       fiducial_valid_o,
-    output fiducial_t                  fiducial_o,
-    output tick_t                      watermark_o,
-    output logic                       rsync_o,
-    output logic      [          15:0] search_back_count_o,
-    output logic      [          15:0] search_back_drop_count_o,
-    output logic                       search_back_drop_o,
-    output logic      [  NumLeads-1:0] joined_o,
-    output logic      [          15:0] late_count_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          timing_valid_i,
+    input  sample_t        [NumLeads-1:0] timing_i,
+    input  logic                          timing_mains_60_i,
+    input  logic                          tick_valid_i,
+    input  tick_bus_t                     tick_i,
+    input  logic           [NumLeads-1:0] usable_i,
+    input  logic                          blank_valid_i,
+    input  blank_t                        blank_i,
+    input  logic           [NumLeads-1:0] lead_enable_i,
+    input  polarity_mode_t                polarity_mode_i,
+    input  rsync_delay_t                  rsync_delay_i,
+    input  rsync_width_t                  rsync_width_i,
+    input  period_t                       refractory_i,
+    input  period_t                       pause_i,
+    input  period_t                       learn_ticks_i,
+    input  quiet_span_t                   join_quiet_i,
+    output logic                          fiducial_valid_o,
+    output fiducial_t                     fiducial_o,
+    output tick_t                         watermark_o,
+    output logic                          rsync_o,
+    output event_count_t                  search_back_count_o,
+    output event_count_t                  search_back_drop_count_o,
+    output logic                          search_back_drop_o,
+    output logic           [NumLeads-1:0] joined_o,
+    output event_count_t                  late_count_o
 );
 
   localparam int unsigned SmoothWidth = 38;
@@ -65,7 +66,7 @@ module rbl_qrs_detector
   logic [ZeroWidth-1:0] zero_low;
   logic [ZeroWidth-1:0] zero_high;
   logic [SinceWidth-1:0] since;
-  logic [7:0] change_count;
+  change_count_t change_count;
   logic [LineIndexWidth-1:0] read_a;
   logic [LineIndexWidth-1:0] read_b;
   peak_t value_a;
@@ -85,8 +86,8 @@ module rbl_qrs_detector
   level_t held_energy;
   short_t held_tick;
   short_t elapsed;
-  logic [15:0] search_back_count;
-  logic [15:0] drop_count;
+  event_count_t search_back_count;
+  event_count_t drop_count;
 
   // Levels and decision
   short_t now;
@@ -105,7 +106,7 @@ module rbl_qrs_detector
   logic candidate_new;
   level_t candidate_energy;
   short_t report_tick;
-  logic [11:0] pause;
+  period_t pause;
   logic span_empty;
   logic fit_start;
   logic [LineIndexWidth-1:0] fit_age;
@@ -116,7 +117,7 @@ module rbl_qrs_detector
   short_t rise_tick;
   logic watermark_valid;
   tick_t watermark;
-  logic [7:0] width;
+  rsync_width_t width;
 
   // Beat-path samples and quality flags reach the detector only through usable_i
   logic unused_tick;
@@ -377,6 +378,11 @@ module rbl_qrs_detector
   a_tick_index_step :
   assert property (@(posedge clk_i) disable iff (assert_off)
     tick_valid_i && seen_q |-> tick_i.index == last_index_q + 1'b1);
+
+  // A learning restart leaves the fit and R-sync alone, so neither may be busy at a pause expiry
+  a_expiry_idle :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    front_done && pause_expiry |-> !fit_busy && !rsync_o);
 `endif
 
 endmodule

@@ -2,33 +2,34 @@
 
 module rbl_qrs_front
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     localparam int unsigned SmoothWidth = 38,
     localparam int unsigned PeakWidth   = 27,
     localparam int unsigned LevelWidth  = SmoothWidth - JoinQuietShift
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  logic                      tick_valid_i,
-    input  sample_t [   NumLeads-1:0] sample_i,
-    input  sample_t [   NumLeads-1:0] timing_i,
-    input  logic    [   NumLeads-1:0] in_use_i,
-    input  logic    [ 2*NumLeads-1:0] polarity_mode_i,
-    input  logic                      track_i,
-    input  logic                      settled_i,
-    input  logic                      energy_blank_i,
-    input  logic                      timing_blank_i,
-    input  logic                      join_allowed_i,
-    input  logic    [            7:0] join_span_i,
-    input  logic    [ LevelWidth-1:0] join_level_i,
-    input  logic                      learn_end_i,
-    input  logic                      vote_i,
-    input  logic                      forget_i,
-    output logic                      done_o,
-    output logic    [SmoothWidth-1:0] smooth_o,
-    output logic    [  PeakWidth-1:0] peak_o,
-    output logic    [   NumLeads-1:0] joined_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
+    input  logic                             tick_valid_i,
+    input  sample_t        [   NumLeads-1:0] sample_i,
+    input  sample_t        [   NumLeads-1:0] timing_i,
+    input  logic           [   NumLeads-1:0] in_use_i,
+    input  polarity_mode_t                   polarity_mode_i,
+    input  logic                             track_i,
+    input  logic                             settled_i,
+    input  logic                             energy_blank_i,
+    input  logic                             timing_blank_i,
+    input  logic                             join_allowed_i,
+    input  quiet_span_t                      join_span_i,
+    input  logic           [ LevelWidth-1:0] join_level_i,
+    input  logic                             learn_end_i,
+    input  logic                             vote_i,
+    input  logic                             forget_i,
+    output logic                             done_o,
+    output logic           [SmoothWidth-1:0] smooth_o,
+    output logic           [  PeakWidth-1:0] peak_o,
+    output logic           [   NumLeads-1:0] joined_o
 );
 
   localparam int unsigned FilterShift = 3;
@@ -71,14 +72,14 @@ module rbl_qrs_front
     sample_t [NumLeads-1:0] sample;
     sample_t [NumLeads-1:0] timing;
     logic [NumLeads-1:0] in_use;
-    logic [2*NumLeads-1:0] polarity_mode;
+    polarity_mode_t polarity_mode;
     logic track;
     logic settled;
     logic energy_blank;
     logic timing_blank;
     logic blank_previous;
     logic join_allowed;
-    logic [7:0] join_span;
+    quiet_span_t join_span;
     logic [LevelWidth-1:0] join_level;
     logic [NumLeads-1:0] joined_before;
     filter_t [NumLeads-1:0] filter;
@@ -99,8 +100,8 @@ module rbl_qrs_front
 
   state_t state_q;
   state_t state_d;
-  logic [1:0] lead;
-  logic [1:0] lead_b;
+  lead_index_t lead;
+  lead_index_t lead_b;
   logic step_b;
 
   sample_t sample;
@@ -129,14 +130,14 @@ module rbl_qrs_front
   // Take the slope of one lead per cycle and join the lead before it on the registered square
   always_comb begin
     unique case (state_q.phase)
-      PhaseLead1: lead = 2'd1;
-      PhaseLead2: lead = 2'd2;
-      default: lead = 2'd0;
+      PhaseLead1: lead = lead_index_t'(1);
+      PhaseLead2: lead = lead_index_t'(2);
+      default: lead = lead_index_t'(0);
     endcase
     unique case (state_q.phase)
-      PhaseLead2: lead_b = 2'd1;
-      PhaseSmooth: lead_b = 2'd2;
-      default: lead_b = 2'd0;
+      PhaseLead2: lead_b = lead_index_t'(1);
+      PhaseSmooth: lead_b = lead_index_t'(2);
+      default: lead_b = lead_index_t'(0);
     endcase
   end
 

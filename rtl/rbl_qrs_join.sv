@@ -2,32 +2,33 @@
 
 module rbl_qrs_join
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     parameter int unsigned SquareWidth = 32,
     parameter int unsigned LevelWidth  = 33
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   clear_i,
-    input  logic [   NumLeads-1:0] in_use_i,
-    input  logic [   NumLeads-1:0] joined_before_i,
-    input  logic                   allowed_i,
-    input  logic                   track_i,
-    input  logic                   energy_blank_i,
-    input  logic                   near_blank_i,
-    input  logic [            7:0] span_i,
-    input  logic [ LevelWidth-1:0] level_i,
-    input  logic [            1:0] lead_a_i,
-    output logic                   running_o,
-    input  logic                   step_i,
-    input  logic [            1:0] lead_b_i,
-    input  logic [SquareWidth-1:0] square_i,
-    output logic                   join_o,
-    output logic [   NumLeads-1:0] joined_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic        [   NumLeads-1:0] in_use_i,
+    input  logic        [   NumLeads-1:0] joined_before_i,
+    input  logic                          allowed_i,
+    input  logic                          track_i,
+    input  logic                          energy_blank_i,
+    input  logic                          near_blank_i,
+    input  quiet_span_t                   span_i,
+    input  logic        [ LevelWidth-1:0] level_i,
+    input  lead_index_t                   lead_a_i,
+    output logic                          running_o,
+    input  logic                          step_i,
+    input  lead_index_t                   lead_b_i,
+    input  logic        [SquareWidth-1:0] square_i,
+    output logic                          join_o,
+    output logic        [   NumLeads-1:0] joined_o
 );
 
   localparam int unsigned CountWidth = 12;
-  localparam int unsigned QuietWidth = 8;
+  localparam int unsigned QuietWidth = $bits(quiet_span_t);
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [QuietWidth-1:0] quiet_t;

@@ -2,38 +2,39 @@
 
 module rbl_qrs_output
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     localparam int unsigned ShortWidth = 16
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       clear_i,
-    input  logic                       tick_valid_i,
-    input  logic                       step_i,
-    input  logic      [ShortWidth-1:0] now_i,
-    input  logic                       report_i,
-    input  fiducial_t                  fiducial_i,
-    input  logic                       fit_i,
-    input  logic                       pulse_i,
-    input  logic      [ShortWidth-1:0] rise_tick_i,
-    input  logic                       watermark_valid_i,
-    input  tick_t                      watermark_i,
-    input  logic                       drop_i,
-    input  fraction_t                  fraction_i,
-    input  logic                       fit_busy_i,
-    input  logic      [           7:0] width_i,
-    input  logic      [          15:0] search_back_count_i,
-    input  logic      [          15:0] drop_count_i,
-    input  logic      [  NumLeads-1:0] joined_i,
-    output logic                       fiducial_valid_o,
-    output fiducial_t                  fiducial_o,
-    output tick_t                      watermark_o,
-    output logic                       rsync_o,
-    output logic      [          15:0] search_back_count_o,
-    output logic      [          15:0] search_back_drop_count_o,
-    output logic                       search_back_drop_o,
-    output logic      [  NumLeads-1:0] joined_o,
-    output logic      [          15:0] late_count_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          tick_valid_i,
+    input  logic                          step_i,
+    input  logic         [ShortWidth-1:0] now_i,
+    input  logic                          report_i,
+    input  fiducial_t                     fiducial_i,
+    input  logic                          fit_i,
+    input  logic                          pulse_i,
+    input  logic         [ShortWidth-1:0] rise_tick_i,
+    input  logic                          watermark_valid_i,
+    input  tick_t                         watermark_i,
+    input  logic                          drop_i,
+    input  fraction_t                     fraction_i,
+    input  logic                          fit_busy_i,
+    input  rsync_width_t                  width_i,
+    input  event_count_t                  search_back_count_i,
+    input  event_count_t                  drop_count_i,
+    input  logic         [  NumLeads-1:0] joined_i,
+    output logic                          fiducial_valid_o,
+    output fiducial_t                     fiducial_o,
+    output tick_t                         watermark_o,
+    output logic                          rsync_o,
+    output event_count_t                  search_back_count_o,
+    output event_count_t                  search_back_drop_count_o,
+    output logic                          search_back_drop_o,
+    output logic         [  NumLeads-1:0] joined_o,
+    output event_count_t                  late_count_o
 );
 
   localparam int unsigned OutputLatency = 28;
@@ -61,11 +62,11 @@ module rbl_qrs_output
     tick_t watermark;
     logic fiducial_valid;
     fiducial_t fiducial;
-    logic [15:0] search_back_count;
-    logic [15:0] drop_count;
+    event_count_t search_back_count;
+    event_count_t drop_count;
     logic drop;
     logic [NumLeads-1:0] joined;
-    logic [15:0] late_count;
+    event_count_t late_count;
   } output_t;
 
   pending_t pending_q;

@@ -2,20 +2,21 @@
 
 module rbl_qrs_rsync
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     localparam int unsigned ShortWidth  = 16,
     localparam int unsigned OffsetWidth = FractionWidth
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   clear_i,
-    input  logic                   publish_i,
-    input  logic [ ShortWidth-1:0] tick_i,
-    input  logic [            7:0] width_i,
-    input  logic                   schedule_i,
-    input  logic [ ShortWidth-1:0] rise_tick_i,
-    input  logic [OffsetWidth-1:0] offset_i,
-    output logic                   rsync_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic                           publish_i,
+    input  logic         [ ShortWidth-1:0] tick_i,
+    input  rsync_width_t                   width_i,
+    input  logic                           schedule_i,
+    input  logic         [ ShortWidth-1:0] rise_tick_i,
+    input  logic         [OffsetWidth-1:0] offset_i,
+    output logic                           rsync_o
 );
 
   typedef logic [ShortWidth-1:0] short_t;

@@ -2,35 +2,36 @@
 
 module rbl_qrs_search
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     parameter  rbl_cfg_t    Cfg        = DefaultCfg,
     parameter  int unsigned LevelWidth = 38,
     localparam int unsigned ShortWidth = 16
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  clear_i,
-    input  logic                  step_i,
-    input  logic [ShortWidth-1:0] now_i,
-    input  logic                  learning_i,
-    input  logic                  learn_end_i,
-    input  logic                  open_i,
-    input  logic                  decide_i,
-    input  logic                  candidate_new_i,
-    input  logic [LevelWidth-1:0] candidate_energy_i,
-    input  logic [ShortWidth-1:0] candidate_tick_i,
-    input  logic [ShortWidth-1:0] report_tick_i,
-    input  logic [          11:0] pause_i,
-    output logic                  held_valid_o,
-    output logic [LevelWidth-1:0] held_stored_o,
-    output logic                  search_back_o,
-    output logic                  drop_o,
-    output logic                  pause_expiry_o,
-    output logic [LevelWidth-1:0] held_energy_o,
-    output logic [ShortWidth-1:0] held_tick_o,
-    output logic [ShortWidth-1:0] elapsed_o,
-    output logic [          15:0] search_back_count_o,
-    output logic [          15:0] drop_count_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          step_i,
+    input  logic         [ShortWidth-1:0] now_i,
+    input  logic                          learning_i,
+    input  logic                          learn_end_i,
+    input  logic                          open_i,
+    input  logic                          decide_i,
+    input  logic                          candidate_new_i,
+    input  logic         [LevelWidth-1:0] candidate_energy_i,
+    input  logic         [ShortWidth-1:0] candidate_tick_i,
+    input  logic         [ShortWidth-1:0] report_tick_i,
+    input  period_t                       pause_i,
+    output logic                          held_valid_o,
+    output logic         [LevelWidth-1:0] held_stored_o,
+    output logic                          search_back_o,
+    output logic                          drop_o,
+    output logic                          pause_expiry_o,
+    output logic         [LevelWidth-1:0] held_energy_o,
+    output logic         [ShortWidth-1:0] held_tick_o,
+    output logic         [ShortWidth-1:0] elapsed_o,
+    output event_count_t                  search_back_count_o,
+    output event_count_t                  drop_count_o
 );
 
   localparam int unsigned RrWidth = 12;
@@ -53,8 +54,8 @@ module rbl_qrs_search
     logic [RrCount-1:0][RrWidth-1:0] rr;
     logic [$clog2(RrCount)-1:0] rr_pointer;
     logic [RrSumWidth-1:0] rr_sum;
-    logic [15:0] search_back_count;
-    logic [15:0] drop_count;
+    event_count_t search_back_count;
+    event_count_t drop_count;
   } state_t;
 
   localparam state_t StateReset = '{

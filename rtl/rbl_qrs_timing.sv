@@ -2,6 +2,7 @@
 
 module rbl_qrs_timing
   import rbl_pkg::*;
+  import rbl_qrs_pkg::*;
 #(
     parameter  int unsigned PeakWidth  = 27,
     parameter  int unsigned LineLength = RsyncDelayMax + FitHalf,
@@ -9,34 +10,34 @@ module rbl_qrs_timing
     localparam int unsigned SinceWidth = 16,
     localparam int unsigned IndexWidth = $clog2(LineLength)
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     clear_i,
-    input  logic                     timing_valid_i,
-    input  sample_t [  NumLeads-1:0] timing_i,
-    input  logic                     timing_mains_60_i,
-    input  logic                     blank_valid_i,
-    input  blank_t                   blank_i,
-    input  logic                     tick_valid_i,
-    input  tick_t                    tick_index_i,
-    input  logic                     step_i,
-    input  logic    [ PeakWidth-1:0] peak_i,
-    input  logic    [IndexWidth-1:0] read_a_i,
-    input  logic    [IndexWidth-1:0] read_b_i,
-    output sample_t [  NumLeads-1:0] timing_o,
-    output logic                     energy_blank_o,
-    output logic                     timing_blank_o,
-    output logic                     mains_60_o,
-    output logic                     zero_valid_o,
-    output logic    [  AgeWidth-1:0] zero_low_o,
-    output logic    [  AgeWidth-1:0] zero_high_o,
-    output logic    [SinceWidth-1:0] since_o,
-    output logic    [           7:0] change_count_o,
-    output logic    [ PeakWidth-1:0] value_a_o,
-    output logic    [ PeakWidth-1:0] value_b_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic                           timing_valid_i,
+    input  sample_t       [  NumLeads-1:0] timing_i,
+    input  logic                           timing_mains_60_i,
+    input  logic                           blank_valid_i,
+    input  blank_t                         blank_i,
+    input  logic                           tick_valid_i,
+    input  tick_t                          tick_index_i,
+    input  logic                           step_i,
+    input  logic          [ PeakWidth-1:0] peak_i,
+    input  logic          [IndexWidth-1:0] read_a_i,
+    input  logic          [IndexWidth-1:0] read_b_i,
+    output sample_t       [  NumLeads-1:0] timing_o,
+    output logic                           energy_blank_o,
+    output logic                           timing_blank_o,
+    output logic                           mains_60_o,
+    output logic                           zero_valid_o,
+    output logic          [  AgeWidth-1:0] zero_low_o,
+    output logic          [  AgeWidth-1:0] zero_high_o,
+    output logic          [SinceWidth-1:0] since_o,
+    output change_count_t                  change_count_o,
+    output logic          [ PeakWidth-1:0] value_a_o,
+    output logic          [ PeakWidth-1:0] value_b_o
 );
 
-  localparam logic [7:0] ChangeSaturated = 8'hFF;
+  localparam change_count_t ChangeSaturated = '1;
 
   typedef logic signed [TickWidth:0] distance_t;
 
@@ -51,7 +52,7 @@ module rbl_qrs_timing
     tick_t index;
     logic mains_previous_valid;
     logic mains_previous;
-    logic [7:0] change_count;
+    change_count_t change_count;
     logic [SinceWidth-1:0] since;
     logic [LineLength-1:0][PeakWidth-1:0] line;
   } state_t;
