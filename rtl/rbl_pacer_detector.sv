@@ -61,6 +61,14 @@ module rbl_pacer_detector
   typedef logic [LimitWidth-1:0] limit_t;
   typedef logic signed [CompareWidth-1:0] compare_t;
 
+  // Settings that a mark holds from its first hit until it closes
+  typedef struct packed {
+    limit_t threshold;
+    width_t width_min;
+    width_t width_max;
+    width_t blank_length;
+  } settings_t;
+
   // Time stamp of one 16 kHz sample, ordered as one number
   typedef struct packed {
     tick_t tick;
@@ -136,7 +144,10 @@ module rbl_pacer_detector
   limit_t threshold;
   width_t width_min;
   width_t width_max;
-  tick_t blank_length;
+  width_t blank_length;
+  settings_t sampled;
+  settings_t held_q;
+  settings_t active;
 
   // Windows, whose timing copy ends PacerTimingExtra ticks after the energy copy
   logic window_valid_q;
@@ -171,7 +182,16 @@ module rbl_pacer_detector
   assign width_min = (width_min_i == '0) ? width_t'(1) : width_min_i;
   assign width_max = (width_max_i > width_t'(PacerWidthMaxLimit)) ? width_t'(PacerWidthMaxLimit)
                                                                   : width_max_i;
-  assign blank_length = (blank_length_i == '0) ? tick_t'(1) : tick_t'(blank_length_i);
+  assign blank_length = (blank_length_i == '0) ? width_t'(1) : blank_length_i;
+
+  // Use the settings of the open mark, so a write while it is open acts from the next mark
+  assign sampled = '{
+          threshold: threshold,
+          width_min: width_min,
+          width_max: width_max,
+          blank_length: blank_length
+      };
+  assign active = open_q ? held_q : sampled;
 
   // Count the sample phase within the tick, restarting with the decimator
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,6 +214,15 @@ module rbl_pacer_detector
       sample_q <= '0;
     end else if (accept) begin
       sample_q <= sample_q + 1'b1;
+    end
+  end
+
+  // Take the settings at the first hit of a mark
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (accept && mark_start) begin
+      held_q <= sampled;
     end
   end
 
@@ -220,7 +249,7 @@ module rbl_pacer_detector
       long_product = product_t'(long_sum_q[lead]) * product_t'(PacerNoiseMultiple);
       short_limit[lead] = limit_t'(short_product >> PacerNoiseShortShift);
       long_limit[lead] = limit_t'(long_product >> PacerNoiseLongShift);
-      lead_threshold[lead] = threshold;
+      lead_threshold[lead] = active.threshold;
       if (short_limit[lead] > lead_threshold[lead]) lead_threshold[lead] = short_limit[lead];
       if (long_limit[lead] > lead_threshold[lead]) lead_threshold[lead] = long_limit[lead];
 
@@ -242,7 +271,7 @@ module rbl_pacer_detector
       end else begin
         run_next[lead] = run_q[lead] + 1'b1;
       end
-      long_run[lead] = railed[lead] && width_t'(run_next[lead]) > width_max;
+      long_run[lead] = railed[lead] && width_t'(run_next[lead]) > active.width_max;
 
       // Test the slope, except between two samples at the same rail
       extended = compare_t'(difference[lead]);
@@ -255,11 +284,11 @@ module rbl_pacer_detector
       // Pass over an early opposite slope, because the next sample of a trailing edge can still hit
       age_next[lead] = age_q[lead] + 1'b1;
       opposite = rising_q[lead] ? falls[lead] : rises[lead];
-      early = width_t'(age_next[lead]) < width_min;
+      early = width_t'(age_next[lead]) < active.width_min;
       hit[lead] = in_use[lead] && armed_q[lead] && opposite && !early
-               && width_t'(age_next[lead]) <= width_max;
+               && width_t'(age_next[lead]) <= active.width_max;
       keep[lead] = in_use[lead] && armed_q[lead] && (!opposite || early)
-                && width_t'(age_next[lead]) <= width_max;
+                && width_t'(age_next[lead]) <= active.width_max;
       arm[lead] = in_use[lead] && !armed_q[lead] && hold_q == '0 && (rises[lead] || falls[lead]);
 
       // Leave out every sample past the threshold, so a pulse cannot raise it above its own second edge,
@@ -297,7 +326,7 @@ module rbl_pacer_detector
 
   // Decide once the last edge has settled, and drop leads still at a rail, because they came off
   assign decide = enable_i && open_q && gather_count_q >= gather_t'(PacerGatherSamples - 1)
-               && width_t'(mark_span) >= width_max + width_t'(PacerSettleSamples);
+               && width_t'(mark_span) >= active.width_max + width_t'(PacerSettleSamples);
   assign final_leads = mark_leads & ~railed;
   assign emit = decide && final_leads != '0;
 
@@ -429,7 +458,7 @@ module rbl_pacer_detector
 
   // Open a new window or extend the latest one, in each domain
   assign new_first = mark_onset.tick + tick_t'(PacerBlankStart);
-  assign new_last = new_first + blank_length - tick_t'(1);
+  assign new_last = new_first + tick_t'(active.blank_length) - tick_t'(1);
   assign extend_energy = window_valid_q && new_first <= window_last_q + tick_t'(PacerMergeTicks);
   assign extend_timing = window_valid_q
                       && new_first <= window_last_q + tick_t'(PacerTimingExtra) + tick_t'(PacerMergeTicks);
@@ -539,13 +568,13 @@ module rbl_pacer_detector
 
   a_decision_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept && decide |-> width_t'(mark_span) >= width_max + width_t'(PacerSettleSamples)
+    accept && decide |-> width_t'(mark_span) >= active.width_max + width_t'(PacerSettleSamples)
       && mark_span <= span_t'(PacerWidthMaxLimit + PacerSettleSamples));
 
   // Slope, rail and noise checks per lead
   for (genvar lead = 0; lead < NumLeads; lead++) begin : g_noise_check
     a_threshold_floor :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lead_threshold[lead] >= threshold);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lead_threshold[lead] >= active.threshold);
 
     a_magnitude_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -573,6 +602,15 @@ module rbl_pacer_detector
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && emit |-> !(final_leads[lead] && railed[lead]));
   end
+
+  a_settings_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && mark_start |=> open_q && held_q == $past(
+      sampled
+  ));
+
+  a_settings_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |=> !open_q || $stable(held_q));
 
   a_hold_covers_gather :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && enable_i |-> hold_q != '0);
