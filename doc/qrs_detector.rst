@@ -897,9 +897,9 @@ These registers keep their values, or take the values of the pause expiry:
 No fit and no R-sync event can be pending at a restart, so the restart leaves
 the fit and ``rsync_o`` alone. A pause expiry never falls in the tick of a
 decision, and it comes at least ``PauseMin + ConfirmTicks`` = 424 ticks after
-the anchor. The last pulse falls at tick ``Ft + D - 1 + w``, at most
-``RsyncDelayMax - 1 + RsyncWidthMax`` = 215 ticks after its apex tick, which
-is at or before the anchor. Assertions check that the fit is idle and
+the anchor. The fall event of the last pulse is at tick ``Ft + D - 1 + w``,
+at most ``RsyncDelayMax - 1 + RsyncWidthMax`` = 215 ticks after its apex
+tick, which is at or before the anchor. Assertions check that the fit is idle and
 ``rsync_o`` low at every pause expiry, and that the armed bit is clear and no
 detection open on the first learning tick after a restart.
 
@@ -907,7 +907,7 @@ Because the armed bit is clear when the restarted learning ends, the first
 tick past learning cannot open a detection, as after a reset. The detector
 arms on the first tick past learning with ``s[n] < THR``, so a complex whose
 smoothed energy is already above the threshold at the end of learning is not
-detected in real time, and the next complex is.
+detected in real time.
 
 Watermark
 ---------
