@@ -17,6 +17,10 @@ export ADDER_MAP_FILE =
 # Map for area, because the 122 ns cycle leaves wide margin
 export ABC_AREA = 1
 
+# Let Yosys keep the 512 x 15 sine table of the excision tracker (7,680 bits), which is a constant
+# table that maps to gates, above the flow's 4,096-bit limit for inferred memories
+export SYNTH_MEMORY_MAX_BITS = 7680
+
 # rbl_ram_sp places the lifting histories and the node RAMs on the 2048 x 39 macro, and the FIR
 # histories and the node words past 2,048 on the 128 x 64 macro
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \

@@ -28,6 +28,10 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export ABC_AREA = 1
 
+# Let Yosys keep the 512 x 15 sine table of the excision tracker (7,680 bits), which is a constant
+# table that maps to gates, above the flow's 4,096-bit limit for inferred memories
+export SYNTH_MEMORY_MAX_BITS = 7680
+
 # rbl_ram_sp places the lifting histories and the node RAMs on the 2048 x 39 macro and the FIR
 # histories on the 128 x 64 macro. The 16 node words past the macro of the reduced model store stay
 # in flops.
