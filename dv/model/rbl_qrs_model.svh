@@ -429,6 +429,7 @@ class rbl_qrs_model;
     bit eligible;
     bit decided = 1'b0;
     bit reported = 1'b0;
+    bit restart = 1'b0;
     bit real_time_report = 1'b0;
     bit was_open = open;
     bit joined_before[NumLeads] = joined_lead;
@@ -650,11 +651,7 @@ class rbl_qrs_model;
           next_signal = noise_level + ((signal_level - noise_level) >> 1);
 
         // Learn again when the levels are zero, so they are not left at the floor
-        if (level_limit == 0) begin
-          learning_active = 1'b1;
-          learning_count = 0;
-          learning_max = 0;
-        end
+        restart = (level_limit == 0);
       end
     end
 
@@ -673,6 +670,28 @@ class rbl_qrs_model;
           polarity_score[lead] = polarity_score[lead] - (polarity_score[lead] >>> 3) + (high_extreme[lead] - low_extreme[lead]);
     if (reported) reset_extremes();
     finish_tick(n, smoothed_now, energy_blank, timing_blank, 1'b0);
+    if (restart) restart_learning();
+  endfunction
+
+  // Learning restart after the pause expiry, the last step of its tick: the detection state returns
+  // to its reset value, the signal path, history and outputs stay
+  function void restart_learning();
+    learning_active = 1'b1;
+    learning_count = 0;
+    learning_max = 0;
+    signal_level = 0;
+    noise_level = 0;
+    armed = 1'b0;
+    open = 1'b0;
+    candidate = '{default: 0};
+    fallback = '{default: 0};
+    energy_peak = 0;
+    empty_blocks();
+    reset_extremes();
+    held = 1'b0;
+    held_energy = 0;
+    held_tick = '0;
+    stage = 1'b0;
   endfunction
 
   // R-sync events of the tick and the short histories

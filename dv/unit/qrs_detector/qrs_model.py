@@ -290,6 +290,7 @@ class Detector:
         report = None
         decided = False
         real_time = False
+        restart = False
 
         if self.learning:
             # Skip the filter start-up transient
@@ -381,10 +382,7 @@ class Detector:
                     self.low = [0] * LEADS
                     if self.spk > self.npk:
                         spk_next = self.npk + ((self.spk - self.npk) >> 1)
-                    if self.level_threshold() == 0:
-                        self.learning = True
-                        self.learn_count = 0
-                        self.smooth_max = 0
+                    restart = self.level_threshold() == 0
 
         # Report
         if report is not None:
@@ -432,6 +430,27 @@ class Detector:
         self.smooth_previous = s
         self.blank_previous = energy_blank
         self.timing_blank_previous = timing_blank
+
+        # Restart learning from the detection state of a reset, as the last step of the tick
+        if restart:
+            self.restart_learning()
+
+    def restart_learning(self):
+        self.learning = True
+        self.learn_count = 0
+        self.smooth_max = 0
+        self.spk = 0
+        self.npk = 0
+        self.armed = False
+        self.open = False
+        self.cand = None
+        self.fallback = None
+        self.epk = 0
+        self.blocks = [None, None, None]
+        self.high = [0] * LEADS
+        self.low = [0] * LEADS
+        self.held = None
+        self.stage = 0
 
 
 def read_settings(folder):
