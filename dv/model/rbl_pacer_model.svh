@@ -32,6 +32,12 @@ class rbl_pacer_model;
   logic [7:0] blank_length = PacerBlankDefault;
   logic [NumLeads-1:0] lead_enable = '1;
 
+  // Settings an open mark took at its first hit
+  logic [15:0] held_slope_threshold;
+  logic [7:0] held_width_min;
+  logic [7:0] held_width_max;
+  logic [7:0] held_blank_length;
+
   // Per-lead state
   longint previous[NumLeads];
   longint unsigned short_sum[NumLeads];
@@ -109,13 +115,20 @@ class rbl_pacer_model;
     gather_leads = '0;
     gather_onset = '{default: 0};
     last_edge = 0;
+    held_slope_threshold = '0;
+    held_width_min = '0;
+    held_width_max = '0;
+    held_blank_length = '0;
   endfunction
 
   // Take one accepted CIC strobe, returns 1 when it emits a mark
   function bit push(longint value[NumLeads], tick_t timebase, logic [NumLeads-1:0] usable);
-    int unsigned low = (width_min == 0) ? 1 : width_min;
-    int unsigned high = (width_max > WidthLimit) ? WidthLimit : width_max;
-    longint threshold = longint'(slope_threshold);
+    logic [15:0] slope_setting = mark_open ? held_slope_threshold : slope_threshold;
+    logic [7:0] shortest = mark_open ? held_width_min : width_min;
+    logic [7:0] longest = mark_open ? held_width_max : width_max;
+    int unsigned low = (shortest == 0) ? 1 : shortest;
+    int unsigned high = (longest > WidthLimit) ? WidthLimit : longest;
+    longint threshold = longint'(slope_setting);
     bit hold_clear = (hold == 0);
     logic [NumLeads-1:0] hits = '0;
     logic [NumLeads-1:0] railed = '0;
@@ -207,6 +220,10 @@ class rbl_pacer_model;
       gather = 1;
       gather_leads = '0;
       hold = HoldSamples;
+      held_slope_threshold = slope_threshold;
+      held_width_min = width_min;
+      held_width_max = width_max;
+      held_blank_length = blank_length;
     end else begin
       if (mark_open && gather <= GatherSamples) gather++;
       if (mark_open && returns != '0) hold = HoldSamples;
@@ -256,7 +273,7 @@ class rbl_pacer_model;
   // Mark, count and blanking window
   function void emit();
     pacer_mark_t mark;
-    int unsigned length = (blank_length == 0) ? 1 : blank_length;
+    int unsigned length = (held_blank_length == 0) ? 1 : held_blank_length;
     tick_t first = gather_onset.tick + BlankStart;
     tick_t last = first + length - 1;
     tick_t timing_first;

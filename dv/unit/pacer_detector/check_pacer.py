@@ -77,6 +77,7 @@ class Model:
         self.gather_leads = 0
         self.gather_onset = None
         self.last_edge = 0
+        self.held_settings = None
 
     def clear(self):
         self.count = 0
@@ -93,6 +94,12 @@ class Model:
         number = self.number
         stamp = (tick, self.phase, number)
         self.number += 1
+
+        # An open mark keeps the settings of its first hit, for every lead
+        if self.mark_open:
+            threshold, width_min, width_max, blank_length = self.held_settings
+        else:
+            self.held_settings = (threshold, width_min, width_max, blank_length)
         w_min = max(1, width_min)
         w_max = min(WIDTH_LIMIT, width_max)
 
