@@ -1161,6 +1161,13 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - every lead out of use for 6 s, longer than the pause length
      - a pause expiry with zero levels restarts learning, two learning
        periods end, all beats after the second detected
+   * - ``qrs_learn_restart_armed``
+     - every lead out of use for 1.1 s, learning length 674 and pause
+       length 400, so learning restarts at tick 2098. One complex lies in
+       the settled part of the restarted period and the next, 235 ms later,
+       has its R wave 21 ticks before the period ends
+     - no fiducial and no R-sync pulse for the complex under way at the
+       end, the beats after it detected in real time, as the model gives
    * - ``qrs_blank``
      - windows over the R wave of seven beats, arriving before them
      - those beats paced, no other beat
