@@ -1001,6 +1001,47 @@ module tb_pacer_detector;
           prune();
         end
       end
+      "width_onset": begin
+        // Mark settings written before the pulse, while its lead is armed, and at several points
+        // of the open mark, whose hit comes about 10 samples after the pulse start and whose
+        // decision about 40 samples after it
+        int kinds[16] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 2};
+        int offsets[16] = '{-3, 5, 12, 24, 38, 41, 12, -3, 11, 24, 39, -3, 12, 30, 41, 44};
+        int values[16] = '{'h0204, 'h0204, 'h0204, 'h0128, 'h080C, 'h0000, 'h1424, 'hFFFF,
+                           'hFFFF, 600, 'hFFFF, 60, 60, 1, 200, 0};
+        int marked[16] = '{0, 0, 1, 1, 1, 1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 1};
+        string names[3] = '{"PACER_WIDTH", "PACER_SLOPE", "PACER_BLANK"};
+        run_for(0.05);
+        for (int index = 0; index < 32; index++) begin
+          int case_index;
+          case_index = index % 16;
+          one_lead(index % NumLeads, (index < 16) ? 1.0 : -1.0, projection);
+          add_pulse(pulse_time(0.02), 0.0005, 5.0, projection, 0.0, marked[case_index]);
+
+          // Write one setting a set number of strobes from the pulse start, 20 ms ahead
+          run_strobes(320 + offsets[case_index]);
+          case (kinds[case_index])
+            0: begin
+              width_max <= 8'(values[case_index] & 'hFF);
+              width_min <= 8'(values[case_index] >> 8);
+            end
+            1: slope_threshold <= 16'(values[case_index]);
+            default: blank_length <= 8'(values[case_index]);
+          endcase
+          $display("%0d: %s %0h from sample %0d, %0d samples from the pulse start", cycle,
+                   names[kinds[case_index]], values[case_index], sample_number,
+                   offsets[case_index]);
+
+          // Restore the reset values once the mark has closed
+          run_strobes(100);
+          width_min <= PacerWidthMinDefault;
+          width_max <= PacerWidthMaxDefault;
+          slope_threshold <= PacerSlopeDefault;
+          blank_length <= PacerBlankDefault;
+          run_for(0.05);
+          prune();
+        end
+      end
       "rail_flip": begin
         // A railed first phase followed by a lead-off at the other rail, alone or with a copy
         run_for(0.05);
