@@ -49,6 +49,11 @@ class rbl_scoreboard;
   // Wakes tests that wait for an allocation
   event allocated;
 
+  // Latest tick bus strobe, for reads that must fall between two ticks
+  event ticked;
+  tick_t last_tick;
+  bit tick_since_reset;
+
   // R-sync rising edges, in cycles
   longint rsync_cycles[$];
 
@@ -93,6 +98,7 @@ class rbl_scoreboard;
     end
     work_tick = -1;
     awaiting_alloc = 0;
+    tick_since_reset = 0;
     forget_beats_in_flight();
   endfunction
 
@@ -106,6 +112,7 @@ class rbl_scoreboard;
     record_checker.soft_clear(cycle);
     work_tick = -1;
     awaiting_alloc = 0;
+    tick_since_reset = 0;
     forget_beats_in_flight();
 
     // Unpublished records are dropped, though a completed one can still be published
@@ -152,6 +159,9 @@ class rbl_scoreboard;
 
     // The beat path runs on the tick bus as the block saw it
     beat.tick_bus(got);
+    last_tick = got.index;
+    tick_since_reset = 1;
+    ->ticked;
   endfunction
 
   function void check_fiducial(fiducial_t got);
@@ -370,6 +380,28 @@ class rbl_scoreboard;
       end
     if (record_ticks.size() + in_flight != fiducial_ticks.size())
       fail("order", $sformatf("%0d fiducials, %0d records and %0d beats in flight", fiducial_ticks.size(), record_ticks.size(), in_flight));
+  endfunction
+
+  // Status registers read between two ticks against the model after the last tick
+  function void check_status(logic [31:0] joined, logic [31:0] late, logic [31:0] restores, bit read_error);
+    logic [31:0] expected_joined = 32'(signal.qrs.joined_mask);
+    logic [31:0] expected_late = 32'(signal.qrs.late_count);
+    logic [31:0] expected_restores = {8'h0, signal.quality.restore_count[2], signal.quality.restore_count[1],
+                                      signal.quality.restore_count[0]};
+
+    // The model must stand at the design's last tick, or the comparison means nothing
+    if (tick_since_reset && (signal.status_queue.size() == 0 || signal.status_queue[$].tick != last_tick)) begin
+      fail("status", $sformatf("model not at the design's last tick %0d", last_tick));
+      return;
+    end
+    $display("scoreboard: LEAD_JOINED %0x, RSYNC_LATE %0d, LEAD_RESTORES %06x, model %0x, %0d, %06x%s", joined, late,
+             restores, expected_joined, expected_late, expected_restores,
+             tick_since_reset ? $sformatf(" after tick %0d", last_tick) : " with no tick since the reset");
+    if (read_error) fail("status", "pslverr on a status register read");
+    if (joined != expected_joined) fail("status", $sformatf("LEAD_JOINED read %0x, model %0x", joined, expected_joined));
+    if (late != expected_late) fail("status", $sformatf("RSYNC_LATE read %0d, model %0d", late, expected_late));
+    if (restores != expected_restores)
+      fail("status", $sformatf("LEAD_RESTORES read %06x, model %06x", restores, expected_restores));
   endfunction
 
   // Nothing the signal model expected may be left behind at the end

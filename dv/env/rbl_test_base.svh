@@ -351,11 +351,41 @@ class rbl_test_base;
              name, simulated, wall, wall > 0.0 ? simulated / wall : 0.0);
   endfunction
 
+  // Read the detector and lead return status registers just after a tick strobe, when every one of
+  // them has settled on that tick, and compare them with the model
+  task check_status_registers();
+    logic [31:0] joined;
+    logic [31:0] late;
+    logic [31:0] restores;
+    bit errors[3];
+    bit ticked = 0;
+
+    fork
+      begin
+        fork
+          begin
+            @(scoreboard.ticked);
+            ticked = 1;
+          end
+          repeat (3 * CyclesPerTick) @(negedge tb.clk_i);
+        join_any
+        disable fork;
+      end
+    join
+    if (!ticked) $display("test %s: no tick for %0d cycles, status registers read as they stand", name, 3 * CyclesPerTick);
+    repeat (64) @(negedge tb.clk_i);
+    apb.read_register("LEAD_JOINED", joined, errors[0]);
+    apb.read_register("RSYNC_LATE", late, errors[1]);
+    apb.read_register("LEAD_RESTORES", restores, errors[2]);
+    scoreboard.check_status(joined, late, restores, errors[0] | errors[1] | errors[2]);
+  endtask
+
   // Let the beats in flight finish, then check and report
   task finish();
     bit passed;
     $display("test %s: draining", name);
     repeat (600) @(negedge tb.clk_i);
+    check_status_registers();
     scoreboard.check_order();
     scoreboard.check_leftovers();
     scoreboard.report();
