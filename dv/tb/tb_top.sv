@@ -260,6 +260,11 @@ module tb_top;
         learn = new(tb, apb, memory, scoreboard, name == "learn_short" ? rbl_test_learn::LearnShort : rbl_test_learn::LearnWrite);
         test = learn;
       end
+      "learn_restart": begin
+        rbl_test_learn_restart learn_restart;
+        learn_restart = new(tb, apb, memory, scoreboard);
+        test = learn_restart;
+      end
       "hard_reset", "soft_reset": begin
         rbl_test_resets resets;
         resets = new(tb, apb, memory, scoreboard, name == "soft_reset");
