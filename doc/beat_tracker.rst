@@ -217,12 +217,24 @@ The reason is the spacing of fiducials against the life of a beat. Every
 static feature of a beat is final by ``S + 317``, which is at most
 ``F + 221`` because ``P`` is at least 96. Its post-RR is resolved at the
 next allocation at the latest. Fiducials are at least 198 ticks apart
-(``RefractoryFloor``), at most one is taken per tick, and a real-time
-fiducial is taken at least 34 ticks after ``F`` (24 confirmation ticks and
-the 10-tick delay of the timing branch). A search-back fiducial is taken at
-least 362 ticks after the previous fiducial. The next allocation therefore
-comes at ``F + 232`` or later, and the one after it at ``F + 430`` or later
-and in a later tick than the next.
+(``RefractoryFloor``), and at most one is taken per tick.
+
+The QRS detector decides a real-time beat at least ``ConfirmTicks`` (24)
+ticks after its timing apex tick ``Ft`` and reports ``F = Ft -
+TimingDelay``. The timing branch is the 21-tap FIR of the decimator page,
+whose group delay ``TimingDelay`` is ``(TimingTaps - 1) / 2`` = 10 ticks at
+both mains settings, so a real-time fiducial is taken at least 34 ticks
+after ``F``. The excision delay line (64 CIC samples, 4.0 ms) lies ahead of
+both FIR stages. It delays the tick samples and the timing samples by the
+same 32,768 cycles and changes no difference of tick indices, so it adds
+nothing here, and neither does the R-sync delay, which only places the
+pulse after the decision. A search-back fiducial is taken at its deadline,
+at least ``min(rr166, P) + 24`` ticks after the previous apex tick. The
+smallest average RR of 198 ticks gives ``rr166`` = 328, so that is at least
+352 ticks after the previous apex tick and 362 after the previous fiducial.
+
+The next allocation therefore comes at ``F + 232`` (198 + 34) or later, and
+the one after it at ``F + 430`` or later and in a later tick than the next.
 
 A beat thus gets its last post in the work of tick ``W``, the later of
 ``F + 221`` and the next allocation, and ``W`` comes before the allocation
@@ -235,9 +247,13 @@ The next tick comes 8,192 cycles after the strobe, so the beat has left
 before a third one can be allocated.
 
 At 240 ms RR, for example, a beat is alone in the tracker until the next
-beat is allocated at ``F + 274``. That work posts its post-RR, and it leaves
-in the same tick, 53 ticks after its last static feature. At the refractory
-floor of 198 ticks the margin is 11 ticks.
+beat is allocated at ``F + 274`` (240 + 34). That work posts its post-RR, and
+it leaves in the same tick, 53 ticks after its last static feature. At the
+refractory floor of 198 ticks the margin is 11 ticks. ``top_inflight``
+checks at every allocation of its 240 ms record that the work comes at least
+34 ticks after its own fiducial and 232 after the one before, that no more
+than two beats are in flight, and that the older beat's record leaves within
+the tick.
 
 Three slots are in use only where verdicts take longer than a tick or ticks
 come closer together than in the block. The tracker test ``tracker_rr240``

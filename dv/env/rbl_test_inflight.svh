@@ -6,11 +6,20 @@ class rbl_test_inflight extends rbl_test_base;
   // and the cycle the record leaves in
   localparam longint RecordBound = 1024 + VerdictBudget + 1;
 
+  // Ticks from a fiducial to the work that takes it, and from the one before it, that the slot limit
+  // of the beat tracker page counts on: the confirmation span and the timing branch delay, and the
+  // refractory floor on top
+  localparam longint TakenAfter = ConfirmTicks + TimingDelay[0];
+  localparam longint AllocationGap = RefractoryFloor + TakenAfter;
+
   int unsigned peak;
   int unsigned allocations_seen;
   int unsigned allocations_at_two;
   longint stay_max;
   int unsigned late_records;
+  longint taken_min = -1;
+  longint gap_min = -1;
+  int unsigned early_allocations;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
     super.new(tb, apb, memory, scoreboard);
@@ -60,6 +69,7 @@ class rbl_test_inflight extends rbl_test_base;
     wait_allocation(16000000);
     allocated = tb.cycle;
     in_flight = scoreboard.allocations - scoreboard.beats;
+    check_spacing();
     allocations_seen++;
     if (in_flight > peak) peak = in_flight;
     if (in_flight == 2) allocations_at_two++;
@@ -78,6 +88,23 @@ class rbl_test_inflight extends rbl_test_base;
              tb.cycle - allocated);
   endtask
 
+  // Ticks from the newest fiducial and from the one before it to the work that allocates it
+  function void check_spacing();
+    longint work = longint'(scoreboard.work_tick);
+    longint taken;
+    longint gap;
+    if (scoreboard.fiducial_ticks.size() < 2) return;
+    taken = work - longint'(scoreboard.fiducial_ticks[$]);
+    gap = work - longint'(scoreboard.fiducial_ticks[$-1]);
+    if (taken_min < 0 || taken < taken_min) taken_min = taken;
+    if (gap_min < 0 || gap < gap_min) gap_min = gap;
+    if (taken < TakenAfter || gap < AllocationGap) begin
+      early_allocations++;
+      scoreboard.fail("in flight", $sformatf("allocation in tick %0d, %0d ticks after its fiducial and %0d after the one before",
+                                             work, taken, gap));
+    end
+  endfunction
+
   virtual task scenario();
     load_reason_e expected;
     rbl_image_builder builder = latest_features(16'h0901);
@@ -93,8 +120,10 @@ class rbl_test_inflight extends rbl_test_base;
              name, allocations_seen, allocations_at_two, peak, stay_max, RecordBound);
     $display("test %s: largest verdict time after the last post %0d cycles (budget %0d)", name, scoreboard.latency_max,
              VerdictBudget);
+    $display("test %s: allocations at least %0d ticks after their fiducial (limit %0d) and %0d after the one before (limit %0d)",
+             name, taken_min, TakenAfter, gap_min, AllocationGap);
     return peak == 2 && allocations_at_two + 1 >= allocations_seen && allocations_seen >= minimum_verdicts &&
-        late_records == 0 && scoreboard.beat.slot_overflows == 0;
+        late_records == 0 && scoreboard.beat.slot_overflows == 0 && early_allocations == 0 && taken_min >= 0;
   endfunction
 
 endclass
