@@ -702,6 +702,9 @@ which the unit accepts because it handles a sample in one cycle.
    * - ``pacer_width_change``
      - longest width set to 4, 200, 20, 0 or 10 while a mark is open, and to 4 while a lead is armed
      - pass, every decision at the sample the rule gives
+   * - ``pacer_width_onset``
+     - 32 pulses of 0.5 ms and 5 mV on one lead, with ``PACER_WIDTH`` (both fields), ``PACER_SLOPE`` or ``PACER_BLANK`` written 3 samples before the pulse, while its lead is armed, 11 to 41 samples after its start while the mark is open, or just after the mark closes, and set back 100 samples later
+     - pass, 26 marks, each decided at its onset plus the held longest width plus 4, with its last edge and window from the settings of its first hit, and no mark for the 6 pulses that a write before the hit rules out
    * - ``pacer_rail_flip``
      - 12 steps to one rail (137 mV for 1 ms or 100 mV for 1.5 ms) followed by a 200 ms lead-off at the other rail, in both sign orders, alone and with a 30 mV copy on another lead
      - pass, no mark alone, a mark with the copy's lead only otherwise (6 marks, 6 dropped)

@@ -7,7 +7,10 @@ against models written from their pages, and the top-level testbench
 stalls and error responses. The top-level scoreboard compares every message at
 the probe points of the design page, every record in memory and every load
 result with the transaction-level reference model, and fails any verdict
-later than 256 cycles after its beat's last feature.
+later than 256 cycles after its beat's last feature. At the end of every
+top-level test it also reads ``LEAD_JOINED``, ``RSYNC_LATE`` and
+``LEAD_RESTORES`` just after a tick strobe and compares them with the model
+after that tick.
 
 Running the tests
 -----------------
@@ -324,6 +327,8 @@ records, and ``make test`` keeps the shorter tests of the same targets.
      - a random record end to end with a small model, every message compared
    * - ``top_learn_short``, ``top_learn_write``
      - a short ``LEARN_TICKS`` over a known beat, and a write during learning, with the first verdict as the model gives it
+   * - ``top_learn_restart``
+     - every lead off through a first learning period of 674 ticks, a pause expiry at the smallest ``PAUSE`` that restarts learning, and a complex under way when the restarted period ends, which gets no fiducial, verdict or R-sync pulse, while the two beats after it get one each
    * - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
      - R-sync latency and jitter from the modulator input at 30 to 240 bpm (known failures on the jitter across complex shapes)
    * - ``top_filter_settings``
@@ -402,7 +407,7 @@ records of ``dv/lists/regress``, named in the last column.
      - none
    * - Pacer detector
      - pulse widths and sizes, railed pulses and rails, biphasic pulses and pulse pairs, noise and bursts, windows, span messages, lead-off, register controls
-     - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``, ``pacer_rail_pulses``, ``pacer_long_rails``, ``pacer_biphasic``, ``pacer_pulse_pairs``, ``pacer_width_change``, ``pacer_rail_flip``, ``pacer_large_biphasic``
+     - ``pacer_pulses``, ``pacer_small_pulses``, ``pacer_coincidence``, ``pacer_window``, ``pacer_qrs``, ``pacer_muscle``, ``pacer_lead_off``, ``pacer_controls``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_burst_pulses``, ``pacer_random``, ``pacer_noise_pulses``, ``pacer_narrow_pulses``, ``pacer_loud_bursts``, ``pacer_large_pulses``, ``pacer_rail_pulses``, ``pacer_long_rails``, ``pacer_biphasic``, ``pacer_pulse_pairs``, ``pacer_width_change``, ``pacer_width_onset``, ``pacer_rail_flip``, ``pacer_large_biphasic``
      - none
    * - Conditioning engine
      - every setting against a double-precision model, commits, clear and reset, and the lead restore
@@ -414,7 +419,7 @@ records of ``dv/lists/regress``, named in the last column.
      - none
    * - QRS detector
      - detection statistics, apex timing, pauses and search-back, leads, blanking, paced records, settings, clear and reset, the lead join after a return and late real-time beats
-     - ``qrs_smoke``, ``qrs_stats_mixed_short``, ``qrs_stats_fast_short``, ``qrs_stats_slow_short``, ``qrs_stats_diagnostic_short``, ``qrs_stats_noisy_short``, ``qrs_stats_dense_short``, ``qrs_broad_premature``, ``qrs_broad_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_pause_inside``, ``qrs_pause_inside_weak``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``qrs_slow_search_back``, ``qrs_cold_30bpm``, ``qrs_rr240``, ``qrs_lead_off``, ``qrs_lead_enable``, ``qrs_lead_return``, ``qrs_blank``, ``qrs_pacer_spikes``, ``qrs_stats_paced_short``, ``qrs_clear``, ``qrs_reset``, ``qrs_learn_flat``, ``qrs_settings_low``, ``qrs_settings_high``, ``qrs_settings_change``, ``qrs_spacing``, ``qrs_clean_30bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_min_delay``, ``qrs_mains_change``, ``qrs_learn_restart``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``qrs_blank_on_r``, ``qrs_polarity_mode``, ``qrs_learn_quiet_30bpm``, ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_energy_spread``, ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_wide_large``, ``qrs_pacer_no_capture``, ``qrs_pacer_weak_paced``, ``qrs_pacer_learning``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_clear``, ``qrs_pacer_lead_off``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_negative_tail``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_learning``, ``qrs_join_blank``, ``qrs_join_open``, ``qrs_join_timeout``, ``qrs_join_240bpm``, ``qrs_join_two_leads``, ``qrs_join_all_noisy``, ``qrs_late_count``
+     - ``qrs_smoke``, ``qrs_stats_mixed_short``, ``qrs_stats_fast_short``, ``qrs_stats_slow_short``, ``qrs_stats_diagnostic_short``, ``qrs_stats_noisy_short``, ``qrs_stats_dense_short``, ``qrs_broad_premature``, ``qrs_broad_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_pause_inside``, ``qrs_pause_inside_weak``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``qrs_slow_search_back``, ``qrs_cold_30bpm``, ``qrs_rr240``, ``qrs_lead_off``, ``qrs_lead_enable``, ``qrs_lead_return``, ``qrs_blank``, ``qrs_pacer_spikes``, ``qrs_stats_paced_short``, ``qrs_clear``, ``qrs_reset``, ``qrs_learn_flat``, ``qrs_settings_low``, ``qrs_settings_high``, ``qrs_settings_change``, ``qrs_spacing``, ``qrs_clean_30bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_min_delay``, ``qrs_mains_change``, ``qrs_learn_restart``, ``qrs_learn_restart_armed``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``qrs_blank_on_r``, ``qrs_polarity_mode``, ``qrs_learn_quiet_30bpm``, ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_energy_spread``, ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_wide_large``, ``qrs_pacer_no_capture``, ``qrs_pacer_weak_paced``, ``qrs_pacer_learning``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_clear``, ``qrs_pacer_lead_off``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_negative_tail``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_learning``, ``qrs_join_blank``, ``qrs_join_open``, ``qrs_join_timeout``, ``qrs_join_240bpm``, ``qrs_join_two_leads``, ``qrs_join_all_noisy``, ``qrs_late_count``
      - ``qrs_stats_mixed``, ``qrs_stats_fast``, ``qrs_stats_slow``, ``qrs_stats_diagnostic``, ``qrs_stats_noisy``, ``qrs_stats_dense``, ``qrs_stats_paced``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_pacer_mixed``
    * - QRS detector learning
      - the learning length, writes during learning, the clamp
