@@ -8,6 +8,7 @@ class rbl_test_learn_restart extends rbl_test_base;
   localparam real LearnedRr = 0.235;
   localparam real FollowingRr = 0.280;
   localparam int unsigned FollowingBeats = 2;
+  localparam int unsigned Straddle = 1;
 
   // Comparator release, as a tick on the tick bus
   localparam int unsigned ReturnTick = 1000;
@@ -16,7 +17,6 @@ class rbl_test_learn_restart extends rbl_test_base;
   rbl_ecg_source::beat_class_e kinds[$];
   real run_start_s;
   longint restart_end;
-  int unsigned straddle;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
     super.new(tb, apb, memory, scoreboard);
@@ -26,7 +26,7 @@ class rbl_test_learn_restart extends rbl_test_base;
     minimum_verdicts = 1;
   endfunction
 
-  // Clean beats with little variation, scripted once the run has started
+  // Clean beats, scripted once the run has started, and none before
   virtual function void configure();
     void'(ecg.randomize() with {
       clean == 1;
@@ -56,7 +56,6 @@ class rbl_test_learn_restart extends rbl_test_base;
     apexes.push_back(straddle_s);
     for (int beat = 1; beat <= FollowingBeats; beat++) apexes.push_back(straddle_s + beat * FollowingRr);
     foreach (apexes[i]) kinds.push_back(rbl_ecg_source::BeatNormal);
-    straddle = 1;
     script_beats(apexes, kinds);
     for (int lead = 0; lead < NumLeads; lead++) ecg.add_comparator_glitch(lead, 0.0, time_of_tick(ReturnTick));
     $display("test %s: learning restarts at tick %0d and ends at tick %0d, leads back at %.4f s", name, expiry + 1,
@@ -117,9 +116,9 @@ class rbl_test_learn_restart extends rbl_test_base;
 
     // Nothing for the complex under way at the end, one fiducial and one pulse for each later beat
     $display("test %s: %0d fiducials and %0d R-sync pulses for the complex at the end of learning", name,
-             fiducials_near(straddle), pulses_after(straddle));
-    if (fiducials_near(straddle) != 0 || pulses_after(straddle) != 0) passed = 0;
-    for (int beat = straddle + 1; beat < apexes.size(); beat++) begin
+             fiducials_near(Straddle), pulses_after(Straddle));
+    if (fiducials_near(Straddle) != 0 || pulses_after(Straddle) != 0) passed = 0;
+    for (int beat = Straddle + 1; beat < apexes.size(); beat++) begin
       $display("test %s: beat at tick %.1f has %0d fiducials and %0d R-sync pulses", name, apex_tick(beat),
                fiducials_near(beat), pulses_after(beat));
       if (fiducials_near(beat) != 1 || pulses_after(beat) != 1) passed = 0;
