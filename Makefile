@@ -37,15 +37,17 @@ FAST_BENCHES = tb_top tb_signal_path
 QUICK_BENCHES = tb_regs tb_tree_engine tb_axi_memory
 
 # The level goes to the model's own files only, so the Verilator runtime compiles alike in every bench
-# other than tb_top, and ccache serves it after the first
-TB_OPT = $(if $(filter $(FAST_BENCHES),$(1)),-O2,$(if $(filter $(QUICK_BENCHES),$(1)),-O0,-O1))
+# other than tb_top, and ccache serves it after the first. TB_OPT_LEVEL sets one level for every bench.
+TB_OPT = $(or $(TB_OPT_LEVEL),$(if $(filter $(FAST_BENCHES),$(1)),-O2,$(if $(filter $(QUICK_BENCHES),$(1)),-O0,-O1)))
 
 # Link tb_top with -flto so that GCC inlines the runtime call each concurrent assertion makes per cycle
 TB_LTO = $(if $(filter tb_top,$(1)),-flto)
 
-# Verilator runs make through a shell, so a value with a space is quoted twice
+# Verilator runs make through a shell, so a value with a space is quoted twice. The slow half takes
+# -g0, a flag of no effect, to keep its precompiled header apart from the fast one in ccache, because
+# GCC never writes one twice alike and the next build of a bench would miss every fast object.
 TB_CFLAGS = -MAKEFLAGS "OPT_FAST='$(strip $(call TB_OPT,$(1)) $(call TB_LTO,$(1)))'" \
-  -MAKEFLAGS OPT_SLOW=$(call TB_OPT,$(1)) -MAKEFLAGS "OPT_GLOBAL='$(strip -O2 $(call TB_LTO,$(1)))'" \
+  -MAKEFLAGS "OPT_SLOW='$(call TB_OPT,$(1)) -g0'" -MAKEFLAGS "OPT_GLOBAL='$(strip -O2 $(call TB_LTO,$(1)))'" \
   $(if $(call TB_LTO,$(1)),-LDFLAGS -flto=$(JOBS))
 
 TB_FLIST = $(firstword $(wildcard dv/unit/*/$(1).f dv/tb/$(1).f))

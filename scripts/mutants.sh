@@ -70,13 +70,19 @@ draw() {
              | shuf --random-source=<(yes "$seed"))
 }
 
+# Add user and system seconds from a TIMEFORMAT='%U %S' file
+cpu_seconds() {
+  awk '{ total += $1 + $2 } END { printf "%.1f", total }' "$1" 2> /dev/null || echo 0
+}
+
 # Apply one row to a copy, build the test's bench there and run the test; print the outcome
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 bench=$7
   local copy="$build/mutants/$id" found result=missing limit=900 cpu start=$EPOCHSECONDS
+  local outcome build_cpu test_cpu
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv scripts Makefile "$copy/"
+  cp -r rtl dv scripts sw Makefile "$copy/"
 
   # Find the drawn line by its text, nearest to where it was drawn
   # Pass the texts through the environment, because awk -v would expand backslashes
@@ -108,16 +114,23 @@ run_one() {
     cpu=$(< "$build/times/$test")
     limit=$(( 5 * cpu > 300 ? 5 * cpu : 300 ))
   fi
-  (cd "$copy" && BUILD=build JOBS=1 TIMEOUT=$limit bash scripts/run_tests.sh mutant.txt > run.log 2>&1)
+
+  # Build the copy without coverage counters or C++ optimisation, because it runs one short test and
+  # the optimised build of the pacer bench alone takes six minutes of CPU
+  (cd "$copy" && BUILD=build JOBS=1 COVERAGE=0 TB_OPT_LEVEL=-O0 TIMEOUT=$limit \
+     bash scripts/run_tests.sh mutant.txt > run.log 2>&1)
   [[ -f "$copy/build/results/$test" ]] && read -r result < "$copy/build/results/$test"
   case $result in
-    PASS) echo "$id survived $test $((EPOCHSECONDS - start)) s" ;;
-    FAIL) echo "$id killed $test $((EPOCHSECONDS - start)) s" ;;
-    TIMEOUT) echo "$id timeout $test after $limit s" ;;
-    *) echo "$id build-error $test" ;;
+    PASS) outcome=survived ;;
+    FAIL) outcome=killed ;;
+    TIMEOUT) outcome=timeout ;;
+    *) outcome=build-error ;;
   esac
+  build_cpu=$(cpu_seconds "$copy/build/cpu/build_$bench")
+  test_cpu=$(cpu_seconds "$copy/build/cpu/$test")
+  echo "$id $outcome $test, build $build_cpu s, test $test_cpu s of CPU, $((EPOCHSECONDS - start)) s wall"
   if [[ -z "${KEEP:-}" ]]; then
-    rm -rf "$copy/build/"*/*.o "$copy/build/"*/*.a
+    rm -rf "$copy/build/"*/*.o "$copy/build/"*/*.a "$copy/build/"*/*.gch
   fi
 }
 
@@ -128,16 +141,30 @@ case ${1:-} in
     ;;
   run)
     mkdir -p "$build"
-    export -f run_one
+    export -f run_one cpu_seconds
     export build
     CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build")/ccache}
     export CCACHE_DIR
     rows=$(grep -vc '^#' "$table")
     echo "running $rows mutants, ${JOBS:-4} at a time"
+
+    # Start the first copy of every bench before the second of any, so that the later copies of a
+    # bench find its unchanged objects in ccache
+    declare -A copies
     grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
-      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-    done | xargs -0 -n 6 -P "${JOBS:-4}" bash -c 'run_one "$@"' _ | tee "$build/mutants.log"
+      bench=$(grep -h "^$test[[:space:]]*|" dv/lists/*.txt | head -n 1 | cut -d'|' -f2 | tr -d ' ')
+      bench=${bench:-none}
+      copies[$bench]=$(( ${copies[$bench]:-0} + 1 ))
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "${copies[$bench]}" "$id" "$file" "$line" "$old" "$new" "$test" "$bench"
+    done | sort -s -t$'\t' -k1,1n | while IFS=$'\t' read -r rank id file line old new test bench; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$bench"
+    done | xargs -0 -n 7 -P "${JOBS:-4}" bash -c 'run_one "$@"' _ | tee "$build/mutants.log"
     sort "$build/mutants.log" > "$build/mutants.txt"
+
+    # Add the CPU time of the copies
+    awk '$4 == "build" { builds += $5; tests += $8 }
+      END { printf "cpu time of the copies: %.0f s in builds, %.0f s in tests\n", builds, tests }' \
+      "$build/mutants.txt"
     killed=$(grep -c ' killed ' "$build/mutants.txt")
     waived=0
     survived=""
