@@ -27,9 +27,9 @@ TEST_LISTS = $(wildcard dv/lists/*.txt)
 REGRESS_LISTS = $(wildcard dv/lists/regress/*.txt)
 
 # Verilator -O3, --x-assign fast and C++ -O3 each gained 2 % or less on the top-level bench, and
-# --threads 2 ran it three times slower, so the flags below stay
+# --threads 2 ran it three times slower, so the flags below stay. EXTRA_VERILATOR_FLAGS adds to them.
 VERILATOR_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -j $(JOBS) -CFLAGS -fno-var-tracking
+  --x-assign unique --x-initial unique -O2 -j $(JOBS) -CFLAGS -fno-var-tracking $(EXTRA_VERILATOR_FLAGS)
 
 # C++ optimisation per bench: the whole-path benches run for minutes, and the benches whose tests
 # take a second or less build about four times faster without optimisation

@@ -116,9 +116,11 @@ run_one() {
   fi
 
   # Build the copy without coverage counters or C++ optimisation, because it runs one short test and
-  # the optimised build of the pacer bench alone takes six minutes of CPU
-  (cd "$copy" && BUILD=build JOBS=1 COVERAGE=0 TB_OPT_LEVEL=-O0 TIMEOUT=$limit \
-     bash scripts/run_tests.sh mutant.txt > run.log 2>&1)
+  # the optimised build of the pacer bench alone takes six minutes of CPU. Turn off Verilator's DFG
+  # pass as well, whose numbered temporaries change the model header for many faults, and with the
+  # header every object of the bench.
+  (cd "$copy" && BUILD=build JOBS=1 COVERAGE=0 TB_OPT_LEVEL=-O0 EXTRA_VERILATOR_FLAGS=-fno-dfg \
+     TIMEOUT=$limit bash scripts/run_tests.sh mutant.txt > run.log 2>&1)
   [[ -f "$copy/build/results/$test" ]] && read -r result < "$copy/build/results/$test"
   case $result in
     PASS) outcome=survived ;;
