@@ -669,3 +669,376 @@ listed in the known issues.
    * - 40
      - ``qrs_energy_spread``, ``qrs_pacer_weak_paced``
      - ``qrs_energy_spread``, ``qrs_pacer_weak_paced``
+
+Mutants
+-------
+
+``make mutants`` shows that the unit tests catch small faults in the RTL. Each
+row of ``dv/mutants.tsv`` is a one-line fault, given as the file, the line
+where it was drawn, the old text, the new text and the test that must fail.
+For every row the runner copies ``rtl``, ``dv``, ``scripts``, ``sw`` and the
+``Makefile`` into ``build/mutants/<row>``, replaces the old text nearest the
+drawn line, builds the test's unit bench in the copy and runs that one test.
+A row is killed when its test fails by a check, an assertion or the cycle
+watchdog of the testbench. A build error, a wall-clock time-out or a line that
+is gone is no kill. The time-out is five times the test's CPU seconds in the
+last ``make test`` of the same build folder and at least 300 s, or 900 s
+without such a run. The target fails on a row that is not killed and has no
+waiver, and on more than two waivers.
+
+A copy is built without coverage counters, at ``-O0`` and without Verilator's
+DFG pass (``COVERAGE=0``, ``TB_OPT_LEVEL=-O0``,
+``EXTRA_VERILATOR_FLAGS=-fno-dfg``). Each copy runs one short test, and the
+optimised build of the pacer bench takes about six minutes of CPU because its
+stimulus tasks are expanded at every call. The DFG pass numbers its temporary
+variables afresh for many faults, which changes the model header and makes
+ccache miss every object of the bench. The copies share the ccache folder of
+the build folder, and the runner starts the first copy of every bench before
+the second copy of any, so that a later copy compiles only the files whose code
+the fault changes. The runner prints the build and test CPU seconds of every
+row and their sums.
+
+The test of a row is the cheapest test of its unit that fails on the mutant.
+The tests of each unit list were built in the same way on the unchanged RTL
+and timed, and the row was then run against them in order of CPU time until
+one failed. A test listed in ``dv/known_failures.txt`` is never a killer. Each
+failure was read in its log, and each is a check of the bench model, an RTL
+assertion or a reference mismatch. For the QRS detector only four tests were
+tried (``qrs_clean_30bpm``, ``qrs_learn_quiet_30bpm``,
+``qrs_missed_short_pause`` and ``qrs_smoke``), and for the pacer detector the
+13 cheapest, up to ``pacer_small_pulses``. Rows M13, M15, M32 and M33 still name
+the test they were first given, although a cheaper test also kills them:
+``qrs_clean_30bpm`` (5.7 s) kills M13 and M15, and ``pacer_width_change``
+(5.0 s) kills M32 and M33. Every row is killed by a unit test, so no row needs
+a top-level or signal-path test.
+
+The table gives the CPU seconds (user plus system) of each row's test on the
+unchanged RTL, and of the build and the test in its copy. They were measured
+by ``make mutants BUILD=build JOBS=2`` from an empty ccache on an 8-core
+machine shared with other jobs. A first copy of a bench builds the bench from
+scratch, and M26 changes the model header.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 22 9 26 9 9 9 9
+
+   * - Row
+     - File
+     - Kind
+     - Test
+     - Test on the RTL (s)
+     - Build (s)
+     - Test (s)
+     - Result
+   * - M01
+     - ``rbl_cic.sv``
+     - data
+     - ``decimator_run_clear``
+     - 8.9
+     - 27.1
+     - 5.5
+     - killed
+   * - M02
+     - ``rbl_fir_engine.sv``
+     - data
+     - ``decimator_run_clear``
+     - 8.9
+     - 4.7
+     - 10.2
+     - killed
+   * - M03
+     - ``rbl_fir_engine.sv``
+     - control
+     - ``decimator_run_clear``
+     - 8.9
+     - 4.4
+     - 0.1
+     - killed
+   * - M04
+     - ``rbl_signal_quality.sv``
+     - data
+     - ``signal_quality_saturation``
+     - 0.0
+     - 29.8
+     - 0.0
+     - killed
+   * - M05
+     - ``rbl_signal_quality.sv``
+     - control
+     - ``signal_quality_saturation``
+     - 0.0
+     - 4.9
+     - 0.0
+     - killed
+   * - M06
+     - ``rbl_signal_quality.sv``
+     - control
+     - ``signal_quality_noise``
+     - 0.0
+     - 5.1
+     - 0.0
+     - killed
+   * - M07
+     - ``rbl_regs.sv``
+     - data
+     - ``regs_reset``
+     - 0.0
+     - 36.2
+     - 0.0
+     - killed
+   * - M08
+     - ``rbl_regs_irq.sv``
+     - control
+     - ``regs_soft_reset``
+     - 0.0
+     - 9.4
+     - 0.0
+     - killed
+   * - M09
+     - ``rbl_regs_config.sv``
+     - control
+     - ``regs_access``
+     - 0.0
+     - 9.0
+     - 0.0
+     - killed
+   * - M13
+     - ``rbl_qrs_decision.sv``
+     - data
+     - ``qrs_smoke``
+     - 26.8
+     - 16.3
+     - 3.6
+     - killed
+   * - M14
+     - ``rbl_qrs_decision.sv``
+     - control
+     - ``qrs_missed_short_pause``
+     - 14.1
+     - 4.6
+     - 16.0
+     - killed
+   * - M15
+     - ``rbl_qrs_search.sv``
+     - control
+     - ``qrs_smoke``
+     - 26.8
+     - 4.9
+     - 8.6
+     - killed
+   * - M16
+     - ``rbl_cond_sequencer.sv``
+     - data
+     - ``cond_commit_edge``
+     - 1.0
+     - 16.4
+     - 0.0
+     - killed
+   * - M17
+     - ``rbl_cond_engine.sv``
+     - control
+     - ``cond_commit_edge``
+     - 1.0
+     - 4.5
+     - 0.0
+     - killed
+   * - M18
+     - ``rbl_cond_sequencer.sv``
+     - data
+     - ``cond_commit_edge``
+     - 1.0
+     - 4.7
+     - 0.0
+     - killed
+   * - M19
+     - ``rbl_lifting_engine.sv``
+     - control
+     - ``lifting_clear``
+     - 0.3
+     - 16.8
+     - 0.3
+     - killed
+   * - M20
+     - ``rbl_lifting_engine.sv``
+     - data
+     - ``lifting_clear``
+     - 0.3
+     - 5.8
+     - 0.0
+     - killed
+   * - M23
+     - ``rbl_feature_select.sv``
+     - control
+     - ``tracker_lead_off``
+     - 10.9
+     - 18.4
+     - 9.1
+     - killed
+   * - M24
+     - ``rbl_beat_tracker.sv``
+     - control
+     - ``tracker_lead_off``
+     - 10.9
+     - 6.0
+     - 0.1
+     - killed
+   * - M25
+     - ``rbl_tree_engine.sv``
+     - data
+     - ``tree_no_model``
+     - 0.0
+     - 46.8
+     - 0.0
+     - killed
+   * - M26
+     - ``rbl_tree_engine.sv``
+     - control
+     - ``tree_no_model``
+     - 0.0
+     - 43.2
+     - 0.0
+     - killed
+   * - M27
+     - ``rbl_tree_engine.sv``
+     - control
+     - ``tree_no_model``
+     - 0.0
+     - 10.2
+     - 0.8
+     - killed
+   * - M28
+     - ``rbl_loader.sv``
+     - data
+     - ``tree_malformed``
+     - 0.1
+     - 8.9
+     - 0.0
+     - killed
+   * - M29
+     - ``rbl_model_check.sv``
+     - data
+     - ``tree_malformed``
+     - 0.1
+     - 8.7
+     - 0.1
+     - killed
+   * - M30
+     - ``rbl_loader.sv``
+     - control
+     - ``tree_no_model``
+     - 0.0
+     - 7.9
+     - 0.0
+     - killed
+   * - M31
+     - ``rbl_pacer_detector.sv``
+     - control
+     - ``pacer_controls``
+     - 11.8
+     - 48.3
+     - 10.8
+     - killed
+   * - M32
+     - ``rbl_pacer_detector.sv``
+     - data
+     - ``pacer_window``
+     - 12.7
+     - 13.6
+     - 12.9
+     - killed
+   * - M33
+     - ``rbl_pacer_detector.sv``
+     - control
+     - ``pacer_controls``
+     - 11.8
+     - 14.2
+     - 1.7
+     - killed
+   * - M34
+     - ``rbl_rhythm.sv``
+     - data
+     - ``rhythm_clamps``
+     - 0.0
+     - 18.5
+     - 0.0
+     - killed
+   * - M35
+     - ``rbl_rhythm.sv``
+     - control
+     - ``rhythm_pause``
+     - 0.0
+     - 5.0
+     - 0.0
+     - killed
+   * - M36
+     - ``rbl_rhythm.sv``
+     - control
+     - ``rhythm_pause``
+     - 0.0
+     - 5.3
+     - 0.0
+     - killed
+   * - M37
+     - ``rbl_snippet_reader.sv``
+     - control
+     - ``record_writer_enable``
+     - 0.3
+     - 17.5
+     - 0.4
+     - killed
+   * - M38
+     - ``rbl_snippet_reader.sv``
+     - control
+     - ``record_writer_enable``
+     - 0.3
+     - 7.4
+     - 0.4
+     - killed
+   * - M39
+     - ``rbl_snippet_reader.sv``
+     - data
+     - ``record_writer_snippet_enable``
+     - 1.5
+     - 7.3
+     - 2.7
+     - killed
+   * - M40
+     - ``rbl_record_issue.sv``
+     - control
+     - ``record_writer_drain``
+     - 1.1
+     - 7.3
+     - 1.2
+     - killed
+   * - M41
+     - ``rbl_record_issue.sv``
+     - data
+     - ``record_writer_snippet_enable``
+     - 1.5
+     - 6.9
+     - 2.4
+     - killed
+   * - M42
+     - ``rbl_record_issue.sv``
+     - control
+     - ``record_writer_snippet_enable``
+     - 1.5
+     - 6.9
+     - 2.4
+     - killed
+   * - M43
+     - ``rbl_beat_slots.sv``
+     - control
+     - ``tracker_lead_off``
+     - 10.9
+     - 6.1
+     - 0.1
+     - killed
+   * - M44
+     - ``rbl_beat_walk.sv``
+     - data
+     - ``tracker_lead_off``
+     - 10.9
+     - 4.8
+     - 2.9
+     - killed

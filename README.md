@@ -97,8 +97,10 @@ make lint elab test coverage formal mutants
 - `make elab` reads the whole design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make mutants` applies each deliberate test bug of `dv/mutants.tsv` to a
-  copy of the RTL, builds that copy's unit bench and runs the test that should
-  catch it, several at a time.
+  copy of the RTL, builds that copy's unit bench without coverage counters or
+  C++ optimisation and runs the one unit test that should catch it, several at
+  a time. It prints the build and test CPU seconds of every row, and the test
+  plan lists them.
 - `make synth` (outside CI) synthesizes the whole design with the OpenROAD
   flow's synthesis step for ASAP7 and times the netlist with OpenSTA at the
   slow corner. `rbl_ram_sp` places the lifting histories and the node RAMs on
@@ -130,6 +132,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 22.3 ns, hold slack 0.0 ps, before placement (data pins only) | `make synth` |
 | Top-level simulation speed | | 130 CPU seconds per simulated second with coverage counting and 149 without, against 151 and 168 for a run alongside it of the testbench without link-time optimisation and with waiting pin drivers. Measured on `top_smoke` (4.44 s simulated) by the `make test` runner, three simulations at a time on an 8-core machine loaded by other jobs, so an idle core needs fewer CPU seconds | `top_smoke` |
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
+| `make mutants` time | | 622 CPU seconds (504 user and 117 system) and 5.2 minutes for 39 rows, all killed, with `JOBS=2` from an empty ccache on an 8-core machine shared with other jobs (65 % ccache hits). The earlier runner, with coverage counters and the product C++ levels, took 1,866 CPU seconds and 33 minutes in the same way, 784 of them in the three pacer builds | `/usr/bin/time -v make mutants BUILD=build JOBS=2` |
 | `make test` time | 10 minutes on 8 cores | 3,737 s (62 minutes) for 266 tests on 8 cores, with layout jobs on the machine at a lower priority (missed, see the known issues) | `make test` inside `.ci/run` |
 | Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 28,670 CPU seconds (28,377 user and 294 system) and 73 minutes on 8 cores from a clean clone with an empty HOME, 274 checks passed and 0 failed; the run under `taskset -c 0,1` was not made, because at this CPU time it needs about four hours (missed, see the known issues) | `/usr/bin/time -v bash .ci/run` |
 
