@@ -20,6 +20,9 @@ class rbl_test_base;
   int unsigned pre_fiducial = 96;
   int unsigned minimum_verdicts = 1;
 
+  // Shorter record of the same case for the CI tier, chosen with +short
+  bit short_form;
+
   // Detector learning length, set short by a test that knows its beats, because learning is the
   // largest fixed cost of a top-level test
   localparam int unsigned LearnTicksReset = 2560;
@@ -41,6 +44,7 @@ class rbl_test_base;
     ecg = new();
     foreach (modulators[lead]) modulators[lead] = new();
     add_lead_return_registers();
+    short_form = $test$plusargs("short");
   endfunction
 
   // Lead return registers of the interface page
@@ -173,6 +177,15 @@ class rbl_test_base;
       end
   endfunction
 
+  // Apex of the n-th beat after learning, counting from 0, among beats that the detector is sure to find
+  // outside its learning ticks, or the last apex when the script ends sooner
+  function real apex_after_learning(real apexes[$], int unsigned number);
+    foreach (apexes[i])
+      if (beat_tick(apexes[i]) > real'(learn_length()) + 100.0)
+        return apexes[(i + number < apexes.size()) ? i + number : apexes.size() - 1];
+    return apexes[$];
+  endfunction
+
   // Fail a test whose learning period holds no complex, which would learn from a P or T wave
   function void check_learning(real apexes[$]);
     foreach (apexes[i]) if (learns_over(apexes[i])) return;
@@ -207,6 +220,90 @@ class rbl_test_base;
     if (!wait_result) return;
     wait_load(results);
   endtask
+
+  // Loads that load_each_reject saw rejected, and images whose reason the model did not expect
+  int unsigned rejected;
+  int unsigned reason_mismatches;
+
+  // Place an image, load it and compare the reason with the model's and the intended one
+  task load_image(string what, bit [31:0] image[$], load_reason_e intended, bit read_error = 0);
+    bit [31:0] address = next_model_address();
+    int unsigned results = scoreboard.loads_accepted + scoreboard.loads_rejected;
+    load_reason_e expected;
+    logic [31:0] status;
+    memory.load(address, image);
+    if (read_error) memory.read_error_burst[memory.read_bursts + 1] = 1;
+    expected = scoreboard.beat.stage_load(image, read_error);
+    $display("test %s: load %s (%0d words), model expects %s", name, what, image.size(), expected.name());
+    if (expected != intended) begin
+      reason_mismatches++;
+      scoreboard.fail("test", $sformatf("%s: the model expects %s, the image was built for %s", what, expected.name(),
+                                        intended.name()));
+    end
+    write_register("MODEL_ADDR", address);
+    write_register("MODEL_LOAD", 1);
+    wait_load(results);
+
+    // The reason field of MODEL_STATUS
+    apb.get_register("MODEL_STATUS", status);
+    if (status[11:8] != expected)
+      scoreboard.fail("load", $sformatf("%s: MODEL_STATUS reason %0d, expected %0d", what, status[11:8], expected));
+    if (expected != LoadOk) rejected++;
+  endtask
+
+  // Chains of depth 6 whose roots test post-RR, 17 per lane, so P and F are 119 on each lane
+  function rbl_image_builder over_budget(bit [15:0] version);
+    rbl_image_builder builder = new(version);
+    int post_rr;
+    builder.random_features(12, 8'b1111_1101);
+    post_rr = builder.add_feature(rbl_image_builder::descriptor(FeaturePostRr));
+    for (int t = 0; t < 34; t++) begin
+      builder.shaped_tree(t % 5, 13, 6, t % 2);
+      builder.nodes[builder.tree_first[t]][30:25] = post_rr;
+    end
+    return builder;
+  endfunction
+
+  // A good model, then one image for each reject reason of the model image page, so no model is pending
+  task load_each_reject();
+    bit [31:0] image[$];
+    load_reason_e intended;
+    rbl_image_builder builder;
+    rbl_image_builder::malformed_e faults[$] = '{
+        rbl_image_builder::MalformedMagic, rbl_image_builder::MalformedFeatureCount, rbl_image_builder::MalformedKind,
+        rbl_image_builder::MalformedLevel, rbl_image_builder::MalformedApproxLevel, rbl_image_builder::MalformedClass,
+        rbl_image_builder::MalformedRoot, rbl_image_builder::MalformedSelfLoop, rbl_image_builder::MalformedCrossTree,
+        rbl_image_builder::MalformedReserved, rbl_image_builder::MalformedFeatureIndex,
+        rbl_image_builder::MalformedUnclosed, rbl_image_builder::MalformedCrc};
+
+    // Load a good model, whose pending bank the next load clears
+    builder = random_model(16'h0731, 24, 24, 5);
+    builder.build(image);
+    load_image("a good model", image, LoadOk);
+
+    // Load one fault per image
+    foreach (faults[i]) begin
+      builder = random_model(16'h0740 + i, 20, 12, 5);
+      intended = builder.build_malformed(faults[i], image);
+      load_image(faults[i].name(), image, intended);
+    end
+    builder = random_model(16'h0750, 20, 12, 5);
+    builder.add_deep_tree();
+    builder.build(image);
+    load_image("a tree of depth 7", image, LoadTooDeep);
+    builder = over_budget(16'h0751);
+    builder.build(image);
+    load_image("one tree over the budget", image, LoadOverBudget);
+    builder = random_model(16'h0752, 20, 12, 5);
+    builder.build(image);
+    load_image("a read error on the second burst", image, LoadReadError, 1);
+  endtask
+
+  // Every reject of load_each_reject came with the reason its image was built for
+  function bit rejects_passed();
+    $display("test %s: %0d loads rejected, %0d with a reason the model did not expect", name, rejected, reason_mismatches);
+    return rejected == 16 && reason_mismatches == 0;
+  endfunction
 
   // Image places of 32 KB, reused in turn
   function bit [31:0] next_model_address();

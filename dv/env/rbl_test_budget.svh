@@ -11,6 +11,7 @@ class rbl_test_budget extends rbl_test_base;
   int unsigned rounds;
   int unsigned in_flight_max;
   int unsigned in_flight_at_swap[$];
+  bit first_without_model;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                budget_e kind);
@@ -20,6 +21,10 @@ class rbl_test_budget extends rbl_test_base;
     rounds = kind == BudgetEdge ? 2 : 4;
     seconds = 6.0;
     minimum_verdicts = 8;
+    if (short_form) begin
+      rounds = 1;
+      minimum_verdicts = 5;
+    end
   endfunction
 
   // Beats 240 ms apart from the start, with random stalls on every AXI channel
@@ -110,18 +115,30 @@ class rbl_test_budget extends rbl_test_base;
     load_reason_e expected;
     rbl_image_builder builder;
 
-    if (kind == BudgetEdge) begin
-      builder = post_rr_edge(16'h0501);
-      check_edge(builder);
-      load_model(builder, 1, 0, expected);
+    // Start the short record without a model, so its first beat has a verdict without one, and swap the first
+    // model in under traffic
+    if (short_form) begin
+      set_run(1);
+      wait_beat(40000000);
+      first_without_model = !scoreboard.beat.banks[scoreboard.beat.active_bank].valid;
+      builder = kind == BudgetEdge ? post_rr_edge(16'h0501) :
+          random_model(16'h0601, $urandom_range(64, 8), $urandom_range(64, 16), 6);
+      if (kind == BudgetEdge) check_edge(builder);
+      load_and_swap(builder);
     end else begin
-      load_model(random_model(16'h0601, $urandom_range(64, 8), $urandom_range(64, 16), 6), 1, 0, expected);
-    end
-    set_run(1);
+      if (kind == BudgetEdge) begin
+        builder = post_rr_edge(16'h0501);
+        check_edge(builder);
+        load_model(builder, 1, 0, expected);
+      end else begin
+        load_model(random_model(16'h0601, $urandom_range(64, 8), $urandom_range(64, 16), 6), 1, 0, expected);
+      end
+      set_run(1);
 
-    // Wait for the first fiducial after learning
-    wait_beat(40000000);
-    repeat (2) wait_beat();
+      // Wait for the first fiducial after learning
+      wait_beat(40000000);
+      repeat (2) wait_beat();
+    end
 
     // Swap models back and forth with beats in flight
     for (int round = 0; round < rounds; round++) begin
@@ -138,7 +155,7 @@ class rbl_test_budget extends rbl_test_base;
       end
       if (scoreboard.errors != 0) break;
     end
-    repeat (3) wait_beat();
+    repeat (short_form ? 2 : 3) wait_beat();
   endtask
 
   virtual function bit extra_checks();
@@ -149,11 +166,22 @@ class rbl_test_budget extends rbl_test_base;
       $display("test %s: no allocation while an older beat waited for its post-RR", name);
       passed = 0;
     end
-    if (in_flight_at_swap.size() != (kind == BudgetEdge ? 2 * rounds : rounds)) begin
+    if (in_flight_at_swap.size() != (kind == BudgetEdge ? 2 * rounds : rounds) + short_form) begin
       $display("test %s: %0d swaps under traffic", name, in_flight_at_swap.size());
       passed = 0;
     end
     if (scoreboard.beat.slot_overflows != 0) passed = 0;
+    if (short_form) begin
+      int older[$] = in_flight_at_swap.find_index(count) with (count >= 2);
+      if (older.size() == 0) begin
+        $display("test %s: no swap while an older beat was in flight", name);
+        passed = 0;
+      end
+    end
+    if (short_form && !first_without_model) begin
+      $display("test %s: the first beat was allocated under a model", name);
+      passed = 0;
+    end
     return passed;
   endfunction
 

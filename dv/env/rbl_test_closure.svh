@@ -20,7 +20,7 @@ class rbl_test_reset_snippet extends rbl_test_records;
     ring_sizes = '{256, 64, 8};
     first_beat = 0.25;
     add_pattern("NNNNNNNNNNNNNNNNNNNNNN", 0.3);
-    seconds = 5.2;
+    seconds = short_form ? 2.9 : 5.2;
     script_beats(apexes, kinds);
     memory.set_stalls(25, 10);
   endfunction
@@ -64,9 +64,6 @@ endclass
 // Every loader reject reason at the top, then a good model in use
 class rbl_test_load_rejects extends rbl_test_base;
 
-  int unsigned rejected;
-  int unsigned reason_mismatches;
-
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard);
     super.new(tb, apb, memory, scoreboard);
     name = "load_rejects";
@@ -91,77 +88,10 @@ class rbl_test_load_rejects extends rbl_test_base;
     memory.set_stalls(30, 8);
   endfunction
 
-  // Place an image, load it and compare the reason with the model's and the intended one
-  task load_image(string what, bit [31:0] image[$], load_reason_e intended, bit read_error = 0);
-    bit [31:0] address = next_model_address();
-    int unsigned results = scoreboard.loads_accepted + scoreboard.loads_rejected;
-    load_reason_e expected;
-    logic [31:0] status;
-    memory.load(address, image);
-    if (read_error) memory.read_error_burst[memory.read_bursts + 1] = 1;
-    expected = scoreboard.beat.stage_load(image, read_error);
-    $display("test %s: load %s (%0d words), model expects %s", name, what, image.size(), expected.name());
-    if (expected != intended) begin
-      reason_mismatches++;
-      scoreboard.fail("test", $sformatf("%s: the model expects %s, the image was built for %s", what, expected.name(),
-                                        intended.name()));
-    end
-    write_register("MODEL_ADDR", address);
-    write_register("MODEL_LOAD", 1);
-    wait_load(results);
-
-    // The reason field of MODEL_STATUS
-    apb.get_register("MODEL_STATUS", status);
-    if (status[11:8] != expected)
-      scoreboard.fail("load", $sformatf("%s: MODEL_STATUS reason %0d, expected %0d", what, status[11:8], expected));
-    if (expected != LoadOk) rejected++;
-  endtask
-
-  // Chains of depth 6 whose roots test post-RR, 17 per lane, so P and F are 119 on each lane
-  function rbl_image_builder over_budget(bit [15:0] version);
-    rbl_image_builder builder = new(version);
-    int post_rr;
-    builder.random_features(12, 8'b1111_1101);
-    post_rr = builder.add_feature(rbl_image_builder::descriptor(FeaturePostRr));
-    for (int t = 0; t < 34; t++) begin
-      builder.shaped_tree(t % 5, 13, 6, t % 2);
-      builder.nodes[builder.tree_first[t]][30:25] = post_rr;
-    end
-    return builder;
-  endfunction
-
   virtual task scenario();
     bit [31:0] image[$];
-    load_reason_e intended;
     rbl_image_builder builder;
-    rbl_image_builder::malformed_e faults[$] = '{
-        rbl_image_builder::MalformedMagic, rbl_image_builder::MalformedFeatureCount, rbl_image_builder::MalformedKind,
-        rbl_image_builder::MalformedLevel, rbl_image_builder::MalformedApproxLevel, rbl_image_builder::MalformedClass,
-        rbl_image_builder::MalformedRoot, rbl_image_builder::MalformedSelfLoop, rbl_image_builder::MalformedCrossTree,
-        rbl_image_builder::MalformedReserved, rbl_image_builder::MalformedFeatureIndex,
-        rbl_image_builder::MalformedUnclosed, rbl_image_builder::MalformedCrc};
-
-    // A good model first, whose pending bank the next load clears
-    builder = random_model(16'h0731, 24, 24, 5);
-    builder.build(image);
-    load_image("a good model", image, LoadOk);
-
-    // One fault per image
-    foreach (faults[i]) begin
-      builder = random_model(16'h0740 + i, 20, 12, 5);
-      intended = builder.build_malformed(faults[i], image);
-      load_image(faults[i].name(), image, intended);
-    end
-    builder = random_model(16'h0750, 20, 12, 5);
-    builder.add_deep_tree();
-    builder.build(image);
-    load_image("a tree of depth 7", image, LoadTooDeep);
-    builder = over_budget(16'h0751);
-    builder.build(image);
-    load_image("one tree over the budget", image, LoadOverBudget);
-    builder = random_model(16'h0752, 20, 12, 5);
-    builder.build(image);
-    load_image("a read error on the second burst", image, LoadReadError, 1);
+    load_each_reject();
 
     // A good model after the rejects is the one the beats use
     builder = random_model(16'h0760, 30, 30, 6);
@@ -172,9 +102,8 @@ class rbl_test_load_rejects extends rbl_test_base;
   endtask
 
   virtual function bit extra_checks();
-    bit passed = 1;
-    $display("test %s: %0d loads rejected, %0d swaps", name, rejected, scoreboard.beat.swaps);
-    if (rejected != 16 || reason_mismatches != 0) passed = 0;
+    bit passed = rejects_passed();
+    $display("test %s: %0d swaps", name, scoreboard.beat.swaps);
     if (scoreboard.beat.swaps != 1 || scoreboard.beat.banks[scoreboard.beat.active_bank].version != 16'h0760) begin
       $display("test %s: the last good model is not the one in use", name);
       passed = 0;

@@ -31,12 +31,20 @@ class rbl_test_pacer extends rbl_test_base;
 
   virtual function void configure();
     real truth[$];
-    void'(mixed.randomize() with {
-      fixed_bpm == 0;
-      mean_rr_ms inside {[800:900]};
-      variability_permille <= 30;
-      r_amplitude_uv inside {[1000:2000]};
-    });
+    if (short_form)
+      void'(mixed.randomize() with {
+        fixed_bpm == 0;
+        mean_rr_ms inside {[550:650]};
+        variability_permille <= 30;
+        r_amplitude_uv inside {[1000:2000]};
+      });
+    else
+      void'(mixed.randomize() with {
+        fixed_bpm == 0;
+        mean_rr_ms inside {[800:900]};
+        variability_permille <= 30;
+        r_amplitude_uv inside {[1000:2000]};
+      });
     mixed.seed = 32'h5500 + kind;
     mixed.set_noise(20, 400, 100, 50);
     mixed.spike_min_uv = 1250.0;
@@ -51,8 +59,9 @@ class rbl_test_pacer extends rbl_test_base;
       mixed.ventricular_share = 100;
       mixed.biphasic_share = 200;
     end
-    // Keep the paced record as measured, and learn over the first beat of the scripted tests
-    if (kind == PacerRecord) begin
+    // Keep the paced record as measured, and learn over the first beat of the scripted tests and of the
+    // short paced record
+    if (kind == PacerRecord && !short_form) begin
       mixed.plan(seconds + 1.0);
       mixed.r_peaks(truth, seconds + 1.0);
     end else begin
@@ -65,8 +74,33 @@ class rbl_test_pacer extends rbl_test_base;
       corners_from_s -= learn_shift();
     end
 
+    // Start the short corners and lead-off cases on the first scored beat, and end each short record
+    // after the beats its checks need
+    if (short_form) begin
+      corners_from_s = score_from_s;
+      if (kind == PacerRecord) begin
+        int beat = 0;
+        while (beat + 2 < truth.size() && truth[beat] < score_from_s) beat++;
+        seconds = truth[beat + 2] + 0.2;
+      end
+    end
+
+    // A spike just before the first scored R wave, one on the next R wave with one in its refractory
+    // period, then a beat without a spike for the R-sync check
+    if (kind == PacerCorners && short_form) begin
+      int beat = 0;
+      while (beat < truth.size() && truth[beat] < corners_from_s) beat++;
+      corner_beat = '{beat, beat + 1, beat + 1, beat + 1};
+      mixed.add_spike(truth[beat] - 0.015, rbl_ecg_mixed::SpikePlaced, 5000.0, 0.5e-3, 1, 0);
+      mixed.add_spike(truth[beat + 1] - 0.0002, rbl_ecg_mixed::SpikeOnR, 5000.0, 1.0e-3, -1, 0);
+      mixed.add_spike(truth[beat + 1] + 0.100, rbl_ecg_mixed::SpikeRefractory, 5000.0, 1.0e-3, 1, 1);
+      seconds = truth[beat + 2] + 0.3;
+      $display("test %s: spikes at the beats of %.4f s and %.4f s, native beat at %.4f s", name, truth[beat],
+               truth[beat + 1], truth[beat + 2]);
+    end
+
     // One corner per second beat from 3 s on
-    if (kind == PacerCorners) begin
+    if (kind == PacerCorners && !short_form) begin
       int beat = 0;
       while (beat < truth.size() && truth[beat] < corners_from_s) beat++;
       foreach (corner_beat[c]) corner_beat[c] = beat + 2 * c;
@@ -84,6 +118,7 @@ class rbl_test_pacer extends rbl_test_base;
       while (beat < truth.size() && truth[beat] < corners_from_s) beat++;
       lead_off_apex = truth[beat];
       mixed.set_lead_off(1, lead_off_apex + 0.040, 1.0, lead_off_apex + 0.100);
+      if (short_form) seconds = truth[beat + 2] + 0.3;
       $display("test %s: lead 1 off from %.4f s to %.4f s", name, lead_off_apex + 0.040, lead_off_apex + 0.100);
     end
     $display("test %s: %s", name, mixed.summary());

@@ -13,7 +13,8 @@ class rbl_test_records extends rbl_test_base;
     RecordsSnippetStall,
     RecordsSnippetOvertaken,
     RecordsBusy,
-    RecordsFast
+    RecordsFast,
+    RecordsShort
   } records_e;
 
   records_e kind;
@@ -75,6 +76,7 @@ class rbl_test_records extends rbl_test_base;
       RecordsSnippetStall: name = "snippet_stall";
       RecordsSnippetOvertaken: name = "snippet_overtaken";
       RecordsBusy: name = "records_busy";
+      RecordsShort: name = "events_short";
       default: name = "snippet_rr240";
     endcase
   endfunction
@@ -96,6 +98,7 @@ class rbl_test_records extends rbl_test_base;
       "snippet_overtaken": kind = RecordsSnippetOvertaken;
       "records_busy": kind = RecordsBusy;
       "snippet_rr240": kind = RecordsFast;
+      "events_short": kind = RecordsShort;
       default: begin
         if ($sscanf(name, "events_rate_%d", bpm) != 1) return null;
         kind = RecordsRate;
@@ -108,7 +111,7 @@ class rbl_test_records extends rbl_test_base;
   // Shortest learning length whose settled ticks still hold a beat of the script at its RR
   function int unsigned script_learn_ticks();
     case (kind)
-      RecordsRuns, RecordsBigeminy, RecordsSnippetStall, RecordsBusy, RecordsFast: return 680;
+      RecordsRuns, RecordsBigeminy, RecordsSnippetStall, RecordsBusy, RecordsFast, RecordsShort: return 680;
       RecordsRate: return bpm <= 30 ? 2330 : bpm <= 60 ? 1340 : bpm <= 120 ? 840 : 680;
       default: return 800;
     endcase
@@ -151,6 +154,19 @@ class rbl_test_records extends rbl_test_base;
         first_beat = first_detected;
         add_pattern("NVNVNVNVNNN", 0.25);
         seconds = apexes[$] + 0.4;
+      end
+
+      // A bigeminy pattern of four, a couplet and a heart-rate event on every beat, then a pause
+      RecordsShort: begin
+        first_beat = first_detected;
+        pause_ticks = 500;
+        heart_rate_interval = 1;
+        run_length = 2;
+        bigeminy_length = 4;
+        add_pattern("NVNVVN", 0.25);
+        apexes.push_back(apexes[$] + 1.3);
+        kinds.push_back(rbl_ecg_source::BeatNormal);
+        seconds = apexes[$-1] + 0.8;
       end
       RecordsRate: begin
         real rr = 60.0 / bpm;
@@ -211,8 +227,13 @@ class rbl_test_records extends rbl_test_base;
         heart_rate_interval = 1;
         snippet_policy = {16'd0, 8'd1, 8'd0};
         ring_sizes = '{4, 3, 2};
-        add_pattern("NVVVNVNVNNVVNN", 0.24);
-        seconds = apexes[$] + 0.3;
+        if (short_form) begin
+          add_pattern("NVVVNVNVNN", 0.24);
+          seconds = first_beat + 2.2;
+        end else begin
+          add_pattern("NVVVNVNVNNVVNN", 0.24);
+          seconds = apexes[$] + 0.3;
+        end
         memory.set_stalls(30, 12);
       end
       default: begin
@@ -400,7 +421,7 @@ class rbl_test_records extends rbl_test_base;
       RecordsPauseNone: ;
       RecordsRate: load(rbl_rhythm_images::ventricular(16'h0503, 0));
       default:
-      load(rbl_rhythm_images::ventricular(16'h0504, kind == RecordsRandom || kind == RecordsFast));
+      load(rbl_rhythm_images::ventricular(16'h0504, kind == RecordsRandom || kind == RecordsFast || kind == RecordsShort));
     endcase
     set_run(1);
     fork
@@ -452,15 +473,16 @@ class rbl_test_records extends rbl_test_base;
         hold_w(4300 * 8192);
       end
       RecordsBusy: begin
+        real stop_reading = short_form ? 0.7 : 0.8;
         wait_until(first_beat + 0.3);
         for (int r = 0; r < NumRings; r++) inject[r] = 1;
-        wait_until(first_beat + 0.8);
+        wait_until(first_beat + stop_reading);
         reader_stopped = '{1, 1, 1};
         $display("test %s: software stops reading every ring", name);
-        wait_until(first_beat + 1.8);
+        wait_until(first_beat + stop_reading + 1.0);
         reader_stopped = '{0, 0, 0};
         $display("test %s: software reads again", name);
-        wait_until(first_beat + 2.5);
+        wait_until(first_beat + (short_form ? 1.8 : 2.5));
         soft_reset_in_snippet();
       end
       default: ;
@@ -594,6 +616,15 @@ class rbl_test_records extends rbl_test_base;
             "ventricular run events expected", records.rhythm.due_events[EventVentricularRun], 4, 4
         );
       end
+      RecordsShort: begin
+        ok &= expect_count("pause beat records", scoreboard.pause_beats, 1, 1);
+        ok &= expect_count("pause events", published(EventPause), 1, 1);
+        ok &= expect_count("ventricular run events", published(EventVentricularRun), 2, 2);
+        ok &= expect_count("bigeminy events", published(EventBigeminy), 2, 2);
+        ok &= expect_count("ventricular run events expected", records.rhythm.due_events[EventVentricularRun], 2, 2);
+        ok &= expect_count("bigeminy events expected", records.rhythm.due_events[EventBigeminy], 2, 2);
+        ok &= expect_count("heart-rate events", published(EventHeartRate), 1, scoreboard.beats);
+      end
       RecordsBigeminy: begin
         ok &= expect_count("bigeminy events", published(EventBigeminy), 2, 2);
         ok &= expect_count(
@@ -643,7 +674,8 @@ class rbl_test_records extends rbl_test_base;
         ok &= expect_count("soft resets", soft_resets, 1, 1);
         ok &= expect_count("zero-strobe beats", memory.zero_strobe_beats, 0, 100000);
       end
-      default: ok &= expect_count("snippets published", records.published[2], 8, 1000);
+      // The short reset record needs a snippet after the reset, which its own class checks, rather than eight
+      default: ok &= expect_count("snippets published", records.published[2], short_form ? 1 : 8, 1000);
     endcase
     return ok;
   endfunction

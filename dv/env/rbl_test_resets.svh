@@ -25,6 +25,7 @@ class rbl_test_resets extends rbl_test_base;
   // Cycles after the fiducial for each reset that meets one
   int unsigned meets[$];
   load_reason_e expected_reason;
+  int unsigned verdicts_after_reset;
 
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                bit use_soft_reset, reset_case_e reset_case = ResetLoadAndRecord);
@@ -38,7 +39,7 @@ class rbl_test_resets extends rbl_test_base;
   endfunction
 
   virtual function void configure();
-    if (reset_case == ResetLoadAndRecord) begin
+    if (reset_case == ResetLoadAndRecord && !short_form) begin
       void'(ecg.randomize() with {
         clean == 1;
         fixed_bpm == 0;
@@ -64,7 +65,8 @@ class rbl_test_resets extends rbl_test_base;
         kinds.push_back(rbl_ecg_source::BeatNormal);
       end
       script_beats(apexes, kinds);
-      memory.set_stalls(20, 6);
+      if (reset_case == ResetLoadAndRecord) memory.set_stalls(50, 20);
+      else memory.set_stalls(20, 6);
     end
   endfunction
 
@@ -320,6 +322,18 @@ class rbl_test_resets extends rbl_test_base;
       return;
     end
 
+    // Reset once with nothing in flight in the short record, reading the registers from the first cycle after it
+    if (short_form) begin
+      next_cycle();
+      $display("test %s: %s reset with nothing in flight", name, use_soft_reset ? "soft" : "hard");
+      if (use_soft_reset) soft_reset_exact(0, clear_delay);
+      else begin
+        assert_hard_reset();
+        release_hard_reset();
+        setup();
+      end
+    end
+
     // A reset in the middle of a model load
     big = random_model(16'h0701, 64, 64, 6);
     load_model(big, 0, 0, expected);
@@ -347,11 +361,38 @@ class rbl_test_resets extends rbl_test_base;
       load_model(random_model(16'h0703, 24, 24, 5), 1, 0, expected);
       set_run(1);
     end
+
+    // Meet fiducials with the same reset in the short record, then end it at the second verdict after the last
+    // reset
+    if (short_form) begin
+      meets = use_soft_reset ? '{0, 1} : '{0};
+      minimum_verdicts = 2 * meets.size();
+      foreach (meets[m]) begin
+        int unsigned verdicts;
+        real stop;
+        while (fiducial_offset < 0 && scoreboard.errors == 0) begin
+          longint presented;
+          wait_fiducial_tick(presented);
+        end
+        reset_on_fiducial(meets[m]);
+        verdicts = scoreboard.verdicts;
+        stop = ecg_time() + 2.5;
+        while (scoreboard.verdicts < verdicts + 2 && scoreboard.errors == 0 && ecg_time() < stop) #1ms;
+        verdicts_after_reset = scoreboard.verdicts - verdicts;
+        $display("test %s: %0d verdicts after the reset on a fiducial", name, verdicts_after_reset);
+      end
+      return;
+    end
     run_for(seconds);
   endtask
 
   virtual function bit extra_checks();
-    if (reset_case != ResetOnFiducial) return 1;
+    if (reset_case != ResetOnFiducial) begin
+      if (!short_form) return 1;
+      $display("test %s: %0d resets on a fiducial, %0d verdicts after the last one", name, fiducial_resets,
+               verdicts_after_reset);
+      return fiducial_resets == meets.size() && verdicts_after_reset >= 2;
+    end
     $display("test %s: %0d resets on a fiducial, %0d verdicts, fiducial %0d cycles after its tick strobe", name,
              fiducial_resets, scoreboard.verdicts, fiducial_offset);
     if (use_soft_reset) $display("test %s: clear %0d cycles after the CTRL write starts", name, clear_delay);

@@ -38,7 +38,9 @@ class rbl_test_rhythm extends rbl_test_base;
         pause_ticks = 1000;
 
         // Keep the full learning period, because the weak beat must meet levels adapted over
-        // several real-time beats to be left to search-back
+        // several real-time beats to be left to search-back. The short record learns over one beat
+        // and takes the second real-time beat weak, then runs on to the normal beat after it.
+        if (short_form) learn_ticks = 680;
       end
       default: begin
         name = "pvc_pause_swap";
@@ -52,6 +54,7 @@ class rbl_test_rhythm extends rbl_test_base;
     // Move the script forward by the learning time saved, so the same beats follow learning
     shift = learn_shift();
     seconds -= shift;
+    if (short_form && rhythm == RhythmMissed) seconds += 0.2;
   endfunction
 
   // Add beats at a fixed RR from one time to another, leaving out those before the record starts

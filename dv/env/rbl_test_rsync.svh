@@ -45,6 +45,15 @@ class rbl_test_rsync extends rbl_test_base;
     mixed.r_peaks(truth, seconds);
     learn_over_first_beat(truth);
     check_learning(truth);
+
+    // Score the short record from a quarter second after its own learning length, and end it at the third
+    // beat after that, whose post-RR gives the second verdict
+    if (short_form) begin
+      int beat = 0;
+      score_from_s = real'(learn_length()) / 1000.0 + 0.25;
+      while (beat + 2 < truth.size() && truth[beat] < score_from_s) beat++;
+      seconds = truth[beat + 2] + 0.15;
+    end
     $display("test %s: %s", name, mixed.summary());
   endfunction
 

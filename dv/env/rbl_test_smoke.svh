@@ -11,21 +11,40 @@ class rbl_test_smoke extends rbl_test_base;
 
   virtual function void configure();
     real apexes[$];
-    void'(ecg.randomize() with {
-      clean == 1;
-      fixed_bpm == 0;
-      mean_rr_ms inside {[700:900]};
-      variability_permille <= 30;
-      premature_permille == 0;
-      wide_permille == 0;
-      r_amplitude_uv inside {[1200:2000]};
-    });
+    if (short_form)
+      void'(ecg.randomize() with {
+        clean == 1;
+        fixed_bpm == 0;
+        mean_rr_ms inside {[500:600]};
+        variability_permille <= 30;
+        premature_permille == 0;
+        wide_permille == 0;
+        r_amplitude_uv inside {[1200:2000]};
+      });
+    else
+      void'(ecg.randomize() with {
+        clean == 1;
+        fixed_bpm == 0;
+        mean_rr_ms inside {[700:900]};
+        variability_permille <= 30;
+        premature_permille == 0;
+        wide_permille == 0;
+        r_amplitude_uv inside {[1200:2000]};
+      });
 
     // Learn over the first beat and keep the ECG after learning
     ecg.r_peaks(apexes, 3.0);
     learn_over_first_beat(apexes);
     check_learning(apexes);
     seconds -= learn_shift();
+
+    // End the short record after the third beat found, whose fiducial gives the second verdict its post-RR
+    if (short_form) begin
+      ecg.r_peaks(apexes, 6.0);
+      minimum_verdicts = 2;
+      seconds = apex_after_learning(apexes, 2) + 0.25;
+      $display("test %s: short record of %.2f s", name, seconds);
+    end
   endfunction
 
   // A small model of every feature kind
@@ -46,9 +65,16 @@ class rbl_test_smoke extends rbl_test_base;
 
   virtual task scenario();
     load_reason_e expected;
+
+    // Run every loader reject ahead of the small model in the short record
+    if (short_form) load_each_reject();
     load_model(small_model(), 1, 0, expected);
     set_run(1);
     run_for(seconds);
   endtask
+
+  virtual function bit extra_checks();
+    return !short_form || rejects_passed();
+  endfunction
 
 endclass
