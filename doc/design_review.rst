@@ -38,12 +38,12 @@ not exist yet says so, and the known-issues page lists it.
      - Timing the fiducial and R-sync from the smoothed derivative energy gives a latency that moves with QRS shape (36 to 56 ms) and about 20 ticks of jitter, and the smoother delay was missing from the budget.
      - high
      - Energy only detects. The fiducial is the largest value of a peak signal built from the conditioned samples, R-sync fires exactly D ticks after it, and late or search-back beats get a flag and no pulse.
-     - ``qrs_apex_narrow_*`` and ``qrs_apex_wide_*`` at 30, 60, 120 and 240 bpm (fiducial on the apex, R-sync exactly D after it), ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240`` (latency and jitter from the modulator input, which fail on the jitter across complex shapes listed in the known issues)
+     - ``qrs_apex_narrow_*`` and ``qrs_apex_wide_*`` at 30, 60, 120 and 240 bpm (fiducial on the apex, R-sync exactly D after it), ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240`` in ``make regress`` and ``top_rsync_60_short`` in ``make test`` (latency and jitter from the modulator input, which fail on the jitter across complex shapes listed in the known issues)
    * - 2
      - A feature that is final before its beat is allocated is never posted, so the beat's trees block and in-order retirement hangs. Catch-up of a level-2 approximation would read a level-3 value, because lifting overwrites it in place.
      - high
      - Catch-up posts every descriptor already final at allocation. The loader rejects approximation descriptors below level 5.
-     - ``tracker_basic`` and ``tracker_search_back`` (coefficients of every level at early window positions, posted in catch-up), ``top_early_window``, ``tree_malformed`` (level-2 approximation rejected)
+     - ``tracker_basic`` and ``tracker_search_back`` (coefficients of every level at early window positions, posted in catch-up), ``top_early_window`` (``make regress``), ``tree_malformed`` (level-2 approximation rejected)
    * - 3
      - A post that lands in the cycle a walker reads a node testing that feature is missed, and the tree blocks forever.
      - high
@@ -53,12 +53,12 @@ not exist yet says so, and the known-issues page lists it.
      - The post-RR timeout fires before a late peak is confirmed and before search-back finds a missed beat, giving false pauses and a wrong post-RR.
      - high
      - The detector takes both decisions at the smaller of 1.66 x average RR and the pause length, plus the confirmation lag, and reports either a search-back fiducial or a watermark past the pause.
-     - ``qrs_pause_inside``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``tracker_pause``, ``top_pause``, ``top_missed_beat``
+     - ``qrs_pause_inside``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``tracker_pause``, ``top_pause`` and ``top_missed_beat`` in ``make regress``, ``top_events_short`` and ``top_missed_beat_short`` in ``make test``
    * - 5
      - An older beat's post-RR walk and a newer beat's features post in the same tick, and the newer verdict lands more than 256 cycles after its last feature, also across a swap.
      - high
      - The loader's budget per lane is max(P new, P active) + F new + 32 cycles at most 256.
-     - ``tree_budget_edge`` (accept at the edge, reject one read over), ``tree_latency``, ``top_pvc_pause_swap``, and the cycles from last post to verdict printed by every top-level test
+     - ``tree_budget_edge`` (accept at the edge, reject one read over), ``tree_latency``, ``top_pvc_pause_swap`` (``make regress``), and the cycles from last post to verdict printed by every top-level test
    * - 6
      - A child pointer back to its own node or into another tree passes the depth stack and CRC, and the walk loops or exceeds the budget.
      - high
@@ -78,7 +78,7 @@ not exist yet says so, and the known-issues page lists it.
      - A reset in mid-burst while the interconnect is not reset leaves owed W beats and stale responses that corrupt later transfers.
      - high
      - rst_ni is asserted with the interconnect port's reset. Soft reset drains AXI first.
-     - ``top_hard_reset``, ``top_soft_reset``, ``record_writer_drain``, ``tree_drain_clear``, ``regs_reset_mid_access``, ``regs_soft_reset``
+     - ``top_hard_reset`` and ``top_soft_reset`` in ``make regress``, ``top_hard_reset_short`` and ``top_soft_reset_short`` in ``make test``, ``record_writer_drain``, ``tree_drain_clear``, ``regs_reset_mid_access``, ``regs_soft_reset``
    * - 10
      - Swapping coefficient banks on commit brings back a stale bank on the second commit and reverts the first change.
      - medium
@@ -133,7 +133,7 @@ not exist yet says so, and the known-issues page lists it.
      - A delay equalizer after the conditioning chain at 0.5 Hz and 40 Hz costs about 19 ms to flatten the chain down to 3 Hz, so the latency reaches 51.6 ms, and the high-pass still moves the apex of a wide complex (sigma 40 ms) about 7 ms earlier.
      - high
      - No equalizer. Timing has its own branch: the decimator output through a fixed linear-phase FIR that rejects the mains frequency and its harmonics, with no high-pass or selectable low-pass, and a held baseline in the detector. Its delay is 10 ticks at every filter setting.
-     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07`` (every filter setting), ``top_rsync_30`` to ``top_rsync_240`` (latency and spread; the known-issues page lists those that fail on the spread)
+     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07`` (every filter setting), ``top_rsync_30`` to ``top_rsync_240`` in ``make regress`` and ``top_rsync_60_short`` in ``make test`` (latency and spread; the known-issues page lists those that fail on the spread)
    * - 21
      - The fiducial on the largest absolute value swaps between an R wave of +1.0 mV and an S wave of -0.95 mV 20 ms later, and a three-point fit on a narrow complex with 10 uV rms noise is off by about 0.45 tick rms.
      - high
@@ -143,17 +143,17 @@ not exist yet says so, and the known-issues page lists it.
      - An undersensed pacer spike 10 ms after a native R wave leaves an artefact inside the confirmation span, takes the fiducial and fires R-sync 10 ms late.
      - high
      - Blanked ticks are zero in the detection energy and in the timing peak signal, and a beat whose fit points or confirmation span touch a blanking window gets no R-sync and the pacer flag.
-     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``, ``top_pacer_corners``
+     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``, ``top_pacer_corners`` in ``make regress``, ``top_pacer_corners_short`` in ``make test``
    * - 23
      - With no model loaded, or a model that reads no post-RR, a rhythm unit fed by verdicts, which retire at once, never sees a pause.
      - high
      - The rhythm unit works from beat records, which wait for the verdict, the window end and post-RR or its timeout.
-     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``, ``top_events_pause_model``, ``top_events_pause_plain`` and ``top_events_pause_none`` in ``make regress``, ``top_events_short`` in ``make test``
    * - 24
      - A 384-word snippet under a 40-cycle WREADY stall overflows a small FIFO mid-record, so the head stops for good or software reads a valid header over stale words.
      - high
      - A snippet is admitted or dropped whole before its first read, its reads are paced by FIFO credit, and a snippet overtaken by the history is completed with a truncated flag in a status word written last.
-     - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``, ``top_snippet_stall``, ``top_snippet_overtaken``
+     - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``, ``top_snippet_stall`` and ``top_snippet_overtaken`` (``make regress``)
    * - 25
      - With D equal to W and a fraction of -0.3 tick, the pulse is due before the decision that allows it, so about half the beats lose their pulse or fire late.
      - medium
@@ -228,7 +228,7 @@ not exist yet says so, and the known-issues page lists it.
      - A lead rails at about 144 mV for 60 ms and returns. Restoring only the high-pass drops the notch input by about 0.8 of full scale, which rings for about 330 ms at 50 Hz with a slope some 20 times a QRS upstroke, and gives a false beat when the lead joins.
      - medium
      - Every section of the lead's conditioning chain is restored to the steady state of its present input, timed to the decimator output, and the lead joins the detection energy only after its own slope energy has stayed at noise level for a set span.
-     - ``cond_restore`` (railed at each sign, high-pass in use and bypassed, a commit in the restore tick), ``signal_quality_restore``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_240bpm``, ``signal_path_lead_off``, ``top_lead_off_window``
+     - ``cond_restore`` (railed at each sign, high-pass in use and bypassed, a commit in the restore tick), ``signal_quality_restore``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_240bpm``, ``signal_path_lead_off``, ``top_lead_off_window`` in ``make regress``, ``top_lead_off_window_short`` in ``make test``
    * - 40
      - A 160 ms complex of the same amplitude as a narrow biphasic one carries about a tenth of its slope energy, and by the largest D it has reached only 0.06 to 0.16 of the learned signal level against a threshold at a quarter. A longer integrator cannot make up a deficit that grows with width.
      - medium
@@ -258,7 +258,7 @@ not exist yet says so, and the known-issues page lists it.
      - A write in the cycle the detector samples a tick could not be placed from the ports.
      - low
      - The interface page gives the sampling cycle, 121 cycles after the timebase takes the tick's index, and which tick a write applies to.
-     - ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``top_learn_write``
+     - ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``top_learn_write`` (``make regress``)
    * - 46
      - All three leads return together with muscle noise whose slope stays above the quiet level (RR 800 ticks, pause length 2,000). If every lead waits for the quiet rule, none joins before its use count reaches 4,095, the energy stays zero, the pause expires twice and about five beats are missed with every quality flag clear.
      - medium
@@ -378,4 +378,4 @@ not exist yet says so, and the known-issues page lists it.
      - The R-sync latency bound was given three ways, and with the delay line the largest D of 29 gives 51.36 ms with the 21-tap timing FIR.
      - low
      - One formula in cycles on the QRS detector page, with the 32,768 cycles of the line. With the present timing branch it leaves D = 25 only, so ``RSYNC_DELAY`` is clamped to 25..25 until the timing branch without the average is built.
-     - ``regs_access`` (the clamp), ``top_rsync_60`` (latency from the modulator input under 50 ms)
+     - ``regs_access`` (the clamp), ``top_rsync_60`` in ``make regress`` and ``top_rsync_60_short`` in ``make test`` (latency from the modulator input under 50 ms)

@@ -18,7 +18,7 @@ Missed targets and weaknesses
    * - Item
      - Reason
    * - R-sync jitter across complex shapes
-     - The target is one tick peak to peak from 30 to 240 bpm. Two designs were built. The first timed R-sync from the conditioned apex and spread by 3.4 to 5.3 ms, because the conditioning filters are not linear phase. The second, now in place, times it from the linear-phase timing branch with a 13-point sub-tick fit. Narrow complexes now stay within 0.22 ms (``qrs_apex_narrow_low_noise``) and the latency no longer depends on the high-pass and low-pass settings, but mixed records still spread by 1.30 to 2.87 ms (``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``), and every latency stays under 50 ms. The causes are rows 27 to 29 of the design review: the 21-tap mains-rejecting FIR pulls the apex of a biphasic or notched complex by up to 2.4 ticks, a 13-point fit on a wide complex is swamped by noise, and the held baseline keeps wander's slope. The next step is a timing signal without the 20 ms average (the decimator output less an estimate of the mains component), a fit whose span follows the complex width, and a sloped baseline. The four tests fail on the spread alone. A third design was worked through on the two models and is not in the RTL: the decimator output less a learned mains sinusoid as the timing signal, a coarse tick on a five-tick smoothed copy, a quadratic fit whose half span is 10/16 of the rising half-width, and a polarity vote weighted by the squared slope. On the models it brought the complexes with an R wave of the four mixed records to 0.73, 0.56, 0.51 and 0.63 ms and the pulsed beats of the signal-path records to 0.004 to 0.58 ms, but it still picks a Q or S wave where a lead's learned polarity is wrong (``signal_path_rsync_select_01``, ``signal_path_rsync_select_05``), ventricular beats of ``signal_path_rsync_select_02`` and ``signal_path_rsync_select_07`` are still not detected in real time, and the sloped baseline made the spread worse because the spans before a complex hold its Q, P and T waves.
+     - The target is one tick peak to peak from 30 to 240 bpm. Two designs were built. The first timed R-sync from the conditioned apex and spread by 3.4 to 5.3 ms, because the conditioning filters are not linear phase. The second, now in place, times it from the linear-phase timing branch with a 13-point sub-tick fit. Narrow complexes now stay within 0.22 ms (``qrs_apex_narrow_low_noise``) and the latency no longer depends on the high-pass and low-pass settings, but mixed records still spread by 1.30 to 2.87 ms (``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``), and every latency stays under 50 ms. The top-level R-sync tests fail on the same spread (``top_rsync_30`` to ``top_rsync_240`` in ``make regress``, and ``top_rsync_60_short`` in ``make test``, which spreads by 1.58 ms between a biphasic and a narrow beat). The causes are rows 27 to 29 of the design review: the 21-tap mains-rejecting FIR pulls the apex of a biphasic or notched complex by up to 2.4 ticks, a 13-point fit on a wide complex is swamped by noise, and the held baseline keeps wander's slope. The next step is a timing signal without the 20 ms average (the decimator output less an estimate of the mains component), a fit whose span follows the complex width, and a sloped baseline. The four tests fail on the spread alone. A third design was worked through on the two models and is not in the RTL: the decimator output less a learned mains sinusoid as the timing signal, a coarse tick on a five-tick smoothed copy, a quadratic fit whose half span is 10/16 of the rising half-width, and a polarity vote weighted by the squared slope. On the models it brought the complexes with an R wave of the four mixed records to 0.73, 0.56, 0.51 and 0.63 ms and the pulsed beats of the signal-path records to 0.004 to 0.58 ms, but it still picks a Q or S wave where a lead's learned polarity is wrong (``signal_path_rsync_select_01``, ``signal_path_rsync_select_05``), ventricular beats of ``signal_path_rsync_select_02`` and ``signal_path_rsync_select_07`` are still not detected in real time, and the sloped baseline made the spread worse because the spans before a complex hold its Q, P and T waves.
    * - R-sync delay fixed at 25 ticks
      - The excision delay line adds 32,768 cycles (4.0 ms) to every path after the CIC. With the 21-tap timing FIR still in the timing branch, the largest D that keeps the latency of a perfectly placed apex under 50 ms with two ticks of margin is 25, the same as the smallest (``ConfirmTicks + 1``), so ``RSYNC_DELAY`` is clamped to 25..25 and reads back 25 after every write. The latency at D = 25 is 47.36 ms by the QRS detector page's formula. The timing branch without the average (a timing signal less a learned mains sinusoid, with a fit whose span follows the complex width) brings the range back to 31..36 and is not in this design yet.
    * - R-sync pulses withheld on the full signal path

@@ -12,13 +12,25 @@ later than 256 cycles after its beat's last feature.
 Running the tests
 -----------------
 
-``make test`` runs every list in ``dv/lists``. The top-level tests are listed
-in ``dv/lists/top.txt`` and ``dv/lists/top_closure.txt``. You can run one of
-them on its own with
+The tests run in two tiers. ``make test`` is the CI tier and runs every list
+in ``dv/lists``. ``make regress`` runs every test of the project, the lists in
+``dv/lists`` and those in ``dv/lists/regress``. You run it in full before a
+release, and list by list whenever the RTL or model behind a list changes.
+
+At the top level the CI tier (``dv/lists/top.txt``) keeps the end-to-end path,
+each corner case of the requirements, each reset in mid-traffic with an access
+in the first cycle after it, the verdict budget under AXI backpressure with a
+model swap, one R-sync rate, one paced record, and the short tests that keep
+the cover points below hit. Most of them are short forms of a regress test,
+chosen with the plusarg ``+short``, which runs the same test class on a record
+of about 2 to 4 s of ECG with a learning period over its first beat. The
+full-length tests keep their names and run in ``make regress``
+(``dv/lists/regress/top.txt``). The top-level tests section below gives the
+tier of every top-level test. You can run one test on its own with
 
 ::
 
-   make sim TB=tb_top BUILD=build ARGS=+test=hard_reset_fiducial
+   make sim TB=tb_top BUILD=build ARGS="+test=hard_reset +short"
 
 A test prints its steps as it runs and ends with ``TEST PASSED`` or
 ``TEST FAILED``. A test named in ``dv/known_failures.txt`` is listed in the
@@ -42,7 +54,9 @@ cycle the testbench sees ``rst_ni`` low, and a soft reset when its drain
 starts. ``make coverage`` builds the testbench with ``--coverage-user``,
 merges the counts of every test and lists every bin with its count. A bin
 without a hit fails. Every bin is a plain bin or a plain cross, because
-Verilator ignores ``binsof``. The full-FIFO cover properties of the RTL are
+Verilator ignores ``binsof``. Because ``make coverage`` counts only the CI tier,
+the last column of each table names first the CI tests that hit the bin, and
+then the full-length tests of ``make regress`` that hit it too. The full-FIFO cover properties of the RTL are
 listed by the same report.
 
 Corner cases of the requirements
@@ -57,25 +71,25 @@ Corner cases of the requirements
      - Tests
    * - ``cg_swap.window.accepted_in_window``
      - a pending model becomes active, and it was accepted while an allocated beat's window was still open
-     - ``top_swap``, ``top_budget_edge``
+     - ``top_budget_edge_short``; ``top_swap``, ``top_budget_edge`` in ``make regress``
    * - ``cg_swap.older.beat_in_flight``
      - a pending model becomes active while an older beat is still in flight under the previous model
-     - ``top_swap``, ``top_budget_edge``, ``top_budget_random``, ``top_pvc_pause_swap``
+     - ``top_budget_edge_short``; ``top_swap``, ``top_budget_edge``, ``top_budget_random``, ``top_pvc_pause_swap`` in ``make regress``
    * - ``cg_in_flight.rr240.two_in_flight``
      - an allocation leaves two beats in flight, with the fiducial at most 260 ticks after the previous one
-     - ``top_rr240``, ``top_budget_edge``, ``top_snippet_rr240``
+     - ``top_budget_edge_short``, ``top_events_short``; ``top_rr240``, ``top_budget_edge``, ``top_snippet_rr240`` in ``make regress``
    * - ``cg_beat.pause.post_rr_timeout``
      - a beat record carries the pause flag, so its post-RR timed out
-     - ``top_pause``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - ``top_events_short``; ``top_pause``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none`` in ``make regress``
    * - ``cg_pacer.qrs.spike_on_qrs``
      - a fiducial carries the pacer flag, so a blanking window touches its fit points or confirmation span
-     - ``top_pacer_corners``
+     - ``top_pacer_corners_short``; ``top_pacer_corners`` in ``make regress``
    * - ``cg_pacer.refractory.spike_in_refractory``
      - a pacer mark falls within the refractory period after a fiducial
-     - ``top_pacer_corners``
+     - ``top_pacer_corners_short``; ``top_pacer_corners`` in ``make regress``
    * - ``cg_beat.lead_off.lead_off_in_window``
      - a beat record shows lead-off on a lead whose lead-off started inside the beat's window
-     - ``top_lead_off_window``
+     - ``top_lead_off_window_short``; ``top_lead_off_window`` in ``make regress``
 
 Beats and verdicts
 ^^^^^^^^^^^^^^^^^^
@@ -89,25 +103,25 @@ Beats and verdicts
      - Tests
    * - ``cg_verdict.beat_class.normal``, ``supraventricular``, ``ventricular``, ``fusion``, ``unclassifiable``
      - a verdict under a model has that class
-     - ``top_random_models``, ``top_budget_random``, ``top_events_runs``
+     - ``top_smoke_short`` (fusion), ``top_budget_edge_short`` (normal, unclassifiable), ``top_events_short`` and ``top_pacer_corners_short`` (ventricular), ``top_lead_off_window_short`` and ``top_rsync_60_short`` (supraventricular); ``top_random_models``, ``top_budget_random`` and ``top_events_runs`` in ``make regress``
    * - ``cg_verdict.without_model.no_model``
      - a verdict carries the no-model flag
-     - ``top_events_pause_none``
+     - ``top_budget_edge_short``; ``top_events_pause_none`` in ``make regress``
    * - ``cg_verdict.cycles.short_walk``, ``long_walk``
      - a verdict under a model comes 0 to 127, or 128 to 256, cycles after the beat's last post
-     - ``top_random_models`` for the first, ``top_budget_edge`` for both
+     - ``top_budget_edge_short`` for both, every CI test with a verdict for the first; ``top_budget_edge`` in ``make regress``
    * - ``cg_verdict.edge_cycles.near_budget``
      - a verdict under a model accepted at exactly the budget comes 192 to 256 cycles after the beat's last post
-     - ``top_budget_edge``
+     - ``top_budget_edge_short``; ``top_budget_edge`` in ``make regress``
    * - ``cg_in_flight.beats.one``, ``two``
      - an allocation leaves one or two beats in flight
-     - every test with beats, ``top_rr240``
+     - every test with beats
    * - ``cg_beat.search_back.search_back``
      - a beat record carries the search-back flag
-     - ``top_missed_beat``, ``top_pvc_pause_swap``
+     - ``top_missed_beat_short``; ``top_missed_beat`` and ``top_pvc_pause_swap`` in ``make regress``
    * - ``cg_beat.paced.paced``
      - a beat record carries the pacer flag
-     - ``top_pacer_corners``
+     - ``top_pacer_corners_short``; ``top_pacer_corners`` in ``make regress``
 
 Records and rings
 ^^^^^^^^^^^^^^^^^
@@ -121,22 +135,22 @@ Records and rings
      - Tests
    * - ``cg_event.kinds.heart_rate``
      - a heart-rate event record is written to the event ring
-     - ``top_events_rate_60``, ``top_records_random``
+     - ``top_events_short``; ``top_events_rate_60``, ``top_records_random`` in ``make regress``
    * - ``cg_event.kinds.pause``
      - a pause event record is written
-     - ``top_events_pause_model``, ``top_records_random``
+     - ``top_events_short``; ``top_events_pause_model``, ``top_records_random`` in ``make regress``
    * - ``cg_event.kinds.ventricular_run``
      - a ventricular-run event record is written
-     - ``top_events_runs``
+     - ``top_events_short``; ``top_events_runs`` in ``make regress``
    * - ``cg_event.kinds.bigeminy``
      - a bigeminy event record is written
-     - ``top_events_bigeminy``
+     - ``top_events_short``; ``top_events_bigeminy`` in ``make regress``
    * - ``cg_event.kinds.pacer``
      - a pacer event record is written
      - ``top_events_pacer``
    * - ``cg_ring.ring_x_outcome``, all six bins
      - ``RING_DROPS`` or ``RING_FAILED`` of the beat, event or snippet ring counts up
-     - ``top_records_busy``
+     - ``top_records_busy_short``; ``top_records_busy`` in ``make regress``
 
 Model loads
 ^^^^^^^^^^^
@@ -153,10 +167,10 @@ Model loads
      - every test that loads a model
    * - ``cg_load.result.read_error`` to ``over_budget``, eleven bins
      - a load ends with reasons 1 to 11 of the model image page
-     - ``top_load_rejects``, and ``top_swap`` for the CRC and the read error
+     - ``top_smoke_short``; ``top_load_rejects``, and ``top_swap`` for the CRC and the read error, in ``make regress``
    * - ``cg_load.result.aborted``
      - a soft reset ends a load
-     - ``top_soft_reset``
+     - ``top_soft_reset_short``; ``top_soft_reset`` in ``make regress``
 
 Resets
 ^^^^^^
@@ -170,25 +184,25 @@ Resets
      - Tests
    * - ``cg_reset.kind_x_alone``, hard and soft
      - a reset finds no load, no AXI burst and no beat in flight
-     - ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``
+     - ``top_hard_reset_short``, ``top_soft_reset_short``; ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial`` in ``make regress``
    * - ``cg_reset.kind_x_load``, hard and soft
      - a reset finds a model load running or a read burst open
-     - ``top_hard_reset``, ``top_soft_reset``
+     - ``top_hard_reset_short``, ``top_soft_reset_short``; ``top_hard_reset`` and ``top_soft_reset`` in ``make regress``
    * - ``cg_reset.kind_x_beat_burst``, hard and soft
      - a reset finds a write burst of the beat ring open
-     - ``top_hard_reset``, ``top_soft_reset``
+     - ``top_hard_reset_short``, ``top_soft_reset_short``; ``top_hard_reset`` and ``top_soft_reset`` in ``make regress``
    * - ``cg_reset.kind_x_snippet_burst``, hard and soft
      - a reset finds a write burst of the snippet ring open
-     - ``top_hard_reset_snippet``, ``top_records_busy``
+     - ``top_hard_reset_snippet_short``, ``top_records_busy_short``; ``top_hard_reset_snippet``, ``top_records_busy`` in ``make regress``
    * - ``cg_reset.kind_x_window``, hard and soft
      - a reset finds an allocated beat whose window is still open
-     - ``top_hard_reset_snippet``, ``top_hard_reset``, ``top_soft_reset``
+     - ``top_hard_reset_short``, ``top_soft_reset_short``; ``top_hard_reset_snippet``, ``top_hard_reset``, ``top_soft_reset`` in ``make regress``
    * - ``cg_reset_fiducial.meets.hard_reset_on_fiducial``
      - ``rst_ni`` falls in the cycle in which the detector presents a fiducial
-     - ``top_hard_reset_fiducial``
+     - ``top_hard_reset_short``; ``top_hard_reset_fiducial`` in ``make regress``
    * - ``cg_reset_fiducial.meets.clear_on_fiducial``, ``clear_after_fiducial``
      - the soft reset clear comes in the cycle of a fiducial, or in the cycle after it
-     - ``top_soft_reset_fiducial``
+     - ``top_soft_reset_short``; ``top_soft_reset_fiducial`` in ``make regress``
 
 Conditioning
 ^^^^^^^^^^^^
@@ -221,19 +235,19 @@ Corner cases of the requirements
      - Top-level tests
      - Unit tests
    * - A model swap while a beat window is open
-     - ``top_swap`` (the accept lands inside the newest beat's window), ``top_budget_edge`` and ``top_budget_random`` (swaps at 240 ms RR with AXI stalls), ``top_pvc_pause_swap``
+     - ``top_budget_edge_short`` in ``make test``, and in ``make regress`` ``top_swap`` (the accept lands inside the newest beat's window), ``top_budget_edge`` and ``top_budget_random`` (swaps at 240 ms RR with AXI stalls) and ``top_pvc_pause_swap``
      - ``tree_swap``, ``tracker_no_model``
    * - 240 ms RR, which puts three beats in flight while post-RR is pending
-     - ``top_inflight``, ``top_rr240``, ``top_budget_edge``, ``top_snippet_rr240``, with two beats in flight at most (see below)
+     - ``top_budget_edge_short`` in ``make test``, and ``top_inflight``, ``top_rr240``, ``top_budget_edge`` and ``top_snippet_rr240`` in ``make regress``, with two beats in flight at most (see below)
      - ``tracker_rr240`` (three beats in flight with post-RR pending), ``tree_latency`` (an older beat's post-RR and a newer beat's catch-up in one tick at the budget edge)
    * - A pause that forces the post-RR timeout
-     - ``top_pause``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - ``top_events_short`` in ``make test``, and ``top_pause``, ``top_events_pause_model``, ``top_events_pause_plain`` and ``top_events_pause_none`` in ``make regress``
      - ``tracker_pause``, ``qrs_true_pause``, ``rhythm_pause``
    * - A pacer spike inside the QRS blanking window
-     - ``top_pacer_corners``
+     - ``top_pacer_corners_short`` in ``make test``, ``top_pacer_corners`` in ``make regress``
      - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``
    * - Lead-off in the middle of a window
-     - ``top_lead_off_window`` (the lead-off in the mask, the verdict, no false detection after the lead returns, the restore count and the late count)
+     - ``top_lead_off_window_short`` in ``make test`` and ``top_lead_off_window`` in ``make regress`` (the lead-off in the mask, the verdict, no false detection after the lead returns, the restore count and the late count)
      - ``tracker_lead_off``, ``qrs_lead_off``
 
 At the top level no legitimate input puts three beats in flight. A beat's
@@ -243,7 +257,7 @@ allocation, which comes at least 232 ticks after the fiducial, and its verdict
 follows within 256 cycles. Records have no backpressure, so the beat leaves
 in the tick of the next allocation, while the allocation after that comes at
 least 396 ticks after its fiducial. A late search-back beat gives the older
-beat its post-RR in the same way. ``top_inflight`` runs beats 240 ms apart
+beat its post-RR in the same way. ``top_inflight`` (``make regress``) runs beats 240 ms apart
 under a budget-edge model whose last descriptor is an approximation at
 window position 255, with AXI stalls on 60 % of the cycles. It counts the
 beats in flight as allocations less beat records, fails on three and checks
@@ -263,6 +277,18 @@ the soft reset the cycle after the clear. The access must complete with
 ``pready`` in its first access cycle. After every reset the test runs on until
 new verdicts arrive, and every message, record and load result is compared
 with the model.
+
+The full-length tests below run in ``make regress``. In ``make test``,
+``top_hard_reset_short`` and ``top_soft_reset_short`` run each reset through
+the cases of the first four rows in one record of beats 300 ms apart with a
+learning period of 768 ticks and AXI stalls on half the cycles. Each starts
+with the reset alone, with the register reads of the fiducial tests from the
+first cycle after it, then cuts a model load and a beat record burst as the
+full test does, and then meets one fiducial (``rst_ni``) or two (the clear in
+the cycle of a fiducial and in the cycle after one). It fails unless every
+reset that meets a fiducial does and two verdicts follow the last one.
+``top_hard_reset_snippet_short`` and ``top_records_busy_short`` cut a snippet
+burst as the last two rows do, on shorter records.
 
 .. list-table::
    :header-rows: 1
@@ -310,72 +336,145 @@ and clear.
 Top-level tests
 ---------------
 
+Every top-level test of the tables below runs in ``make regress`` at its full
+length, except ``top_filter_settings`` and ``top_events_pacer``, which are
+short and run as they are in ``make test``. The CI tier runs the short tests
+of the first table in their place. Each of them checks the case named in its
+row, compares every message, record and load result with the model like every
+other test, and fails on any verdict later than 256 cycles after its beat's
+last feature.
+
+.. list-table:: CI tier (``make test``)
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Test
+     - Short form of
+     - Record and checks
+   * - ``top_smoke_short``
+     - ``top_smoke``, ``top_load_rejects``
+     - every loader reject reason from 1 to 11, each with ``MODEL_STATUS`` read back, then the small model end to end on a random record at 500 to 600 ms RR up to the third beat after learning, with at least two verdicts
+   * - ``top_budget_edge_short``
+     - ``top_budget_edge``, ``top_swap``, ``top_rr240``
+     - beats 240 ms apart with AXI stalls on 30 % of the cycles, the first beat without a model, then three budget-edge models each loaded and swapped in under traffic. It fails unless an allocation finds two beats in flight, every swap comes under traffic, one swap comes while an older beat is in flight and the first beat has no model.
+   * - ``top_events_short``
+     - ``top_events_pause_model``, ``top_events_runs``, ``top_events_bigeminy``
+     - ``N V N V V N`` 250 ms apart with ``RUN_LENGTH`` 2, ``BIGEMINY_LENGTH`` 4 and a heart-rate event on every beat, then a pause past ``PAUSE`` under a model that reads post-RR. It needs one post-RR timeout, one pause event, two run events and two bigeminy events, as the rhythm model expects.
+   * - ``top_pacer_corners_short``
+     - ``top_pacer_corners``
+     - at 550 to 650 ms RR, a spike 15 ms before the first scored R wave, one on the next R wave and one 100 ms after it in the refractory period, then a beat without a spike. Every spike must be marked with no false mark, no fiducial lost or false, and the spike-free beat's R-sync pulse under 50 ms after its apex. The double spike 60 ms before an R wave runs only in the full test.
+   * - ``top_lead_off_window_short``
+     - ``top_lead_off_window``
+     - lead 1 off for 60 ms from 40 ms after the first scored beat, at 550 to 650 ms RR, run for two more beats, with the same checks as the full test
+   * - ``top_hard_reset_short``, ``top_soft_reset_short``
+     - ``top_hard_reset`` and ``top_hard_reset_fiducial``, ``top_soft_reset`` and ``top_soft_reset_fiducial``
+     - see the resets section
+   * - ``top_hard_reset_snippet_short``
+     - ``top_hard_reset_snippet``
+     - the same reset in a snippet burst, with the record ended 2.9 s in, after the first snippet that follows the reset. It needs one snippet after the reset instead of eight in all.
+   * - ``top_records_busy_short``
+     - ``top_records_busy``
+     - the same error responses, full rings and soft reset in a snippet burst on ten beats instead of fourteen, with the readers stopped from 0.7 to 1.7 s after the first beat
+   * - ``top_missed_beat_short``
+     - ``top_missed_beat``
+     - the weak beat that only search-back finds, placed as the second real-time beat after a learning period of 680 ticks over one beat, with the record ended at the normal beat after it. It fails without a search-back beat.
+   * - ``top_rsync_60_short``
+     - ``top_rsync_60``
+     - R-sync latency and spread at 60 bpm on the mixed record, scored from 250 ms after the learning length up to the third beat, whose post-RR gives the second verdict. It is a known failure on the spread (1.58 ms between a biphasic and a narrow beat, with every latency under 50 ms).
+   * - ``top_pacer_record_short``
+     - ``top_pacer_record``
+     - the paced record at 550 to 650 ms RR with a learning period over its first beat, ended at the third beat after scoring starts, with the detection, mark and ``PACER_COUNT`` checks of the full test
+
 ``top_rsync_30``, ``top_pacer_record`` and ``top_events_rate_30`` are long
-statistical records, so they run in ``make regress`` with the other long
-records, and ``make test`` keeps the shorter tests of the same targets.
+statistical records, and ``make test`` keeps a shorter test of each of their
+targets.
 
 .. list-table:: Signal path and R-sync
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 55 15
 
    * - Test
      - Case
+     - Tier
    * - ``top_smoke``
      - a random record end to end with a small model, every message compared
+     - ``make regress``
    * - ``top_learn_short``, ``top_learn_write``
      - a short ``LEARN_TICKS`` over a known beat, and a write during learning, with the first verdict as the model gives it
+     - ``make regress``
    * - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
      - R-sync latency and jitter from the modulator input at 30 to 240 bpm (known failures on the jitter across complex shapes)
+     - ``make regress``
    * - ``top_filter_settings``
      - the eight high-pass, notch and low-pass settings, each section bypassed, all three bypassed and an edited coefficient, each committed 40 ticks and compared sample by sample
+     - ``make test``
    * - ``top_pacer_corners``
      - pacer spikes before, on and after R waves and in the refractory period
+     - ``make regress``
    * - ``top_pacer_record``
      - a paced record through the real pacer path and excision, marks counted in ``PACER_COUNT``
+     - ``make regress``
    * - ``top_lead_off_window``
      - lead-off for 60 ms inside a beat's window, with the lead restored and joined again without a false detection
+     - ``make regress``
 
 .. list-table:: Beat path and models
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 55 15
 
    * - Test
      - Case
+     - Tier
    * - ``top_random_models``
      - random accepted models of every size
+     - ``make regress``
    * - ``top_swap``
      - a load accepted inside a beat's window, a load that clears a pending bank, a CRC failure and a read error
+     - ``make regress``
    * - ``top_load_rejects``
      - every reject reason from 1 to 11, each with ``MODEL_STATUS`` read back, then the last good model in use
+     - ``make regress``
    * - ``top_early_window``
      - the earliest window placement, with catch-up posts
+     - ``make regress``
    * - ``top_rr240``, ``top_pause``, ``top_missed_beat``, ``top_pvc_pause_swap``
      - 240 ms RR, a pause past the pause length, a beat that only search-back finds, and a premature ventricular beat with a pause and a swap
+     - ``make regress``
    * - ``top_budget_edge``, ``top_budget_random``
      - models at exactly the verdict budget and random models, swapped back and forth at 240 ms RR under AXI stalls
+     - ``make regress``
    * - ``top_inflight``
      - beats in flight at 240 ms RR under a budget-edge model with the latest static feature and heavy AXI stalls
+     - ``make regress``
 
 .. list-table:: Records and events
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 55 15
 
    * - Test
      - Case
+     - Tier
    * - ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
      - a pause event with a model that reads post-RR, one that does not, and no model
+     - ``make regress``
    * - ``top_events_runs``, ``top_events_bigeminy``
      - ventricular runs of several lengths and bigeminy
+     - ``make regress``
    * - ``top_events_rate_30``, ``top_events_rate_60``, ``top_events_rate_120``, ``top_events_rate_240``
      - heart-rate events and ``HEART_RATE`` at four rates
+     - ``make regress``
    * - ``top_events_pacer``
      - one pacer event record per pacer mark, with beat events disabled
+     - ``make test``
    * - ``top_records_random``
      - random classes and RR with a pause, a run and snippet requests
+     - ``make regress``
    * - ``top_snippet_stall``, ``top_snippet_overtaken``, ``top_snippet_rr240``
      - WREADY held low inside snippet bursts, a snippet overtaken by the history, snippets at 240 ms RR
+     - ``make regress``
    * - ``top_records_busy``
      - error responses and drops on every ring, then a soft reset inside a snippet burst
+     - ``make regress``
 
 Unit tests
 ----------
@@ -539,8 +638,9 @@ Design review
 
 Each row of the design review names the tests that cover its case. The
 top-level tests added for resets, loads and filter commits are named in the
-rows they also cover. A known failure still runs in ``make test`` and is
-listed in the known issues.
+rows they also cover, and so are the short top-level tests of ``make test``.
+Every other top-level test named here runs in ``make regress``. A known
+failure still runs in its tier and is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -550,8 +650,8 @@ listed in the known issues.
      - Tests
      - Known failures among them
    * - 1
-     - ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
-     - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
+     - ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``, ``top_rsync_60_short``
+     - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``, ``top_rsync_60_short``
    * - 2
      - ``tracker_basic``, ``tracker_search_back``, ``top_early_window``, ``tree_malformed``
      - none
@@ -559,10 +659,10 @@ listed in the known issues.
      - ``tree_random``, ``tree_latency``
      - none
    * - 4
-     - ``qrs_pause_inside``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``tracker_pause``, ``top_pause``, ``top_missed_beat``
+     - ``qrs_pause_inside``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``tracker_pause``, ``top_pause``, ``top_missed_beat``, ``top_events_short``, ``top_missed_beat_short``
      - none
    * - 5
-     - ``tree_budget_edge``, ``tree_latency``, ``top_pvc_pause_swap``
+     - ``tree_budget_edge``, ``tree_latency``, ``top_pvc_pause_swap``, ``top_budget_edge_short``
      - none
    * - 6
      - ``tree_malformed``, ``top_load_rejects``
@@ -574,7 +674,7 @@ listed in the known issues.
      - ``record_writer_errors``
      - none
    * - 9
-     - ``top_hard_reset``, ``top_soft_reset``, ``record_writer_drain``, ``tree_drain_clear``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``, ``top_hard_reset_snippet``, ``top_records_busy``
+     - ``top_hard_reset``, ``top_soft_reset``, ``record_writer_drain``, ``tree_drain_clear``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``, ``top_hard_reset_snippet``, ``top_records_busy``, ``top_hard_reset_short``, ``top_soft_reset_short``, ``top_hard_reset_snippet_short``, ``top_records_busy_short``
      - none
    * - 10
      - ``cond_commits``, ``top_filter_settings``
@@ -607,16 +707,16 @@ listed in the known issues.
      - ``tracker_rr240``
      - none
    * - 20
-     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_07``, ``top_rsync_30``, ``top_rsync_240``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``top_rsync_60``, ``top_rsync_120``
-     - ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_07``, ``top_rsync_30``, ``top_rsync_240``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_05``, ``top_rsync_60``, ``top_rsync_120``
+     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_07``, ``top_rsync_30``, ``top_rsync_240``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_60_short``
+     - ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_07``, ``top_rsync_30``, ``top_rsync_240``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_05``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_60_short``
    * - 21
      - ``qrs_apex_narrow_low_noise``, ``qrs_polarity_mode``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
      - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
    * - 22
-     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``, ``top_pacer_corners``
+     - ``qrs_blank_on_r``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``pacer_window``, ``top_pacer_corners``, ``top_pacer_corners_short``
      - none
    * - 23
-     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``
+     - ``rhythm_pause``, ``tracker_pause``, ``tracker_no_model``, ``top_events_pause_model``, ``top_events_pause_plain``, ``top_events_pause_none``, ``top_events_short``
      - none
    * - 24
      - ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_drain``, ``lifting_snippet_reader``, ``top_snippet_stall``, ``top_snippet_overtaken``
@@ -664,7 +764,7 @@ listed in the known issues.
      - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
      - ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``
    * - 39
-     - ``top_lead_off_window``
+     - ``top_lead_off_window``, ``top_lead_off_window_short``
      - ``top_lead_off_window``
    * - 40
      - ``qrs_energy_spread``, ``qrs_pacer_weak_paced``
