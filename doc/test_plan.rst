@@ -26,7 +26,10 @@ chosen with the plusarg ``+short``, which runs the same test class on a record
 of about 2 to 4 s of ECG with a learning period over its first beat. The
 full-length tests keep their names and run in ``make regress``
 (``dv/lists/regress/top.txt``). The top-level tests section below gives the
-tier of every top-level test. You can run one test on its own with
+tier of every top-level test. The 14 top-level tests of the CI tier took
+2,697 CPU seconds with coverage counting (39 to 373 each), measured test by
+test by the ``make test`` runner (``scripts/run_tests.sh``), two at a time on
+an 8-core machine loaded by other jobs. You can run one test on its own with
 
 ::
 
@@ -377,7 +380,7 @@ last feature.
      - the same error responses, full rings and soft reset in a snippet burst on ten beats instead of fourteen, with the readers stopped from 0.7 to 1.7 s after the first beat
    * - ``top_missed_beat_short``
      - ``top_missed_beat``
-     - the weak beat that only search-back finds, placed as the second real-time beat after a learning period of 680 ticks over one beat, with the record ended at the normal beat after it. It fails without a search-back beat.
+     - the weak beat that only search-back finds, placed as the second real-time beat after a learning period of 680 ticks over one beat and scaled to 0.33 of the other beats instead of 0.4, with the record ended at the normal beat after it. It fails without a search-back beat.
    * - ``top_rsync_60_short``
      - ``top_rsync_60``
      - R-sync latency and spread at 60 bpm on the mixed record, scored from 250 ms after the learning length up to the third beat, whose post-RR gives the second verdict. It is a known failure on the spread (1.58 ms between a biphasic and a narrow beat, with every latency under 50 ms).

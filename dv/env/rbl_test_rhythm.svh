@@ -16,6 +16,9 @@ class rbl_test_rhythm extends rbl_test_base;
   int unsigned weak_index;
   real shift;
 
+  // Amplitude of the weak beat against the others
+  real weak_scale = 0.4;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                rhythm_e rhythm);
     super.new(tb, apb, memory, scoreboard);
@@ -39,8 +42,12 @@ class rbl_test_rhythm extends rbl_test_base;
 
         // Keep the full learning period, because the weak beat must meet levels adapted over
         // several real-time beats to be left to search-back. The short record learns over one beat
-        // and takes the second real-time beat weak, then runs on to the normal beat after it.
-        if (short_form) learn_ticks = 680;
+        // and makes the second real-time beat weaker, because levels learned from one beat leave a
+        // beat of 0.4 above the threshold and one of 0.28 below half of it.
+        if (short_form) begin
+          learn_ticks = 680;
+          weak_scale = 0.33;
+        end
       end
       default: begin
         name = "pvc_pause_swap";
@@ -101,7 +108,7 @@ class rbl_test_rhythm extends rbl_test_base;
     endcase
     check_learning(apexes);
     script_beats(apexes, kinds);
-    if (rhythm == RhythmMissed || rhythm == RhythmPvcPause) scale_beat(weak_index, 0.4);
+    if (rhythm == RhythmMissed || rhythm == RhythmPvcPause) scale_beat(weak_index, weak_scale);
     memory.set_stalls(25, 6);
   endfunction
 
