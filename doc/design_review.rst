@@ -23,7 +23,8 @@ in the decimator (rows 59 to 69). A code review of the RTL as built found the
 learning restart and the pacer setting cases (rows 70 and 71).
 Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
-run that covers the case, as registered in ``dv/lists``. A row whose test does
+run that covers the case, as registered in ``dv/lists``. A test marked
+``make regress`` runs only there, and every other test is in ``make test``. A row whose test does
 not exist yet says so, and the known-issues page lists it.
 
 .. list-table::
@@ -134,12 +135,12 @@ not exist yet says so, and the known-issues page lists it.
      - A delay equalizer after the conditioning chain at 0.5 Hz and 40 Hz costs about 19 ms to flatten the chain down to 3 Hz, so the latency reaches 51.6 ms, and the high-pass still moves the apex of a wide complex (sigma 40 ms) about 7 ms earlier.
      - high
      - No equalizer. Timing has its own branch: the decimator output through a fixed linear-phase FIR that rejects the mains frequency and its harmonics, with no high-pass or selectable low-pass, and a held baseline in the detector. Its delay is 10 ticks at every filter setting.
-     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm``, ``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07`` (every filter setting), ``top_rsync_30`` to ``top_rsync_240`` in ``make regress`` and ``top_rsync_60_short`` in ``make test`` (latency and spread; the known-issues page lists those that fail on the spread)
+     - ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm`` (``make regress``), ``signal_path_rsync_select_00`` to ``signal_path_rsync_select_07`` (``make regress``, every filter setting), ``top_rsync_30`` to ``top_rsync_240`` in ``make regress`` and ``top_rsync_60_short`` in ``make test`` (latency and spread; the known-issues page lists those that fail on the spread)
    * - 21
      - The fiducial on the largest absolute value swaps between an R wave of +1.0 mV and an S wave of -0.95 mV 20 ms later, and a three-point fit on a narrow complex with 10 uV rms noise is off by about 0.45 tick rms.
      - high
      - Each lead's peak term keeps its learned dominant polarity, and the apex is refined by a 13-point least-squares quadratic fit.
-     - ``qrs_apex_narrow_low_noise``, ``qrs_polarity_mode``, ``qrs_apex_mix_*``
+     - ``qrs_apex_narrow_low_noise``, ``qrs_polarity_mode``, ``qrs_apex_mix_*`` (``make regress``)
    * - 22
      - An undersensed pacer spike 10 ms after a native R wave leaves an artefact inside the confirmation span, takes the fiducial and fires R-sync 10 ms late.
      - high
@@ -159,27 +160,27 @@ not exist yet says so, and the known-issues page lists it.
      - With D equal to W and a fraction of -0.3 tick, the pulse is due before the decision that allows it, so about half the beats lose their pulse or fire late.
      - medium
      - D is clamped to at least W + 1 (25), and the detector page states the cycle origin of the fraction.
-     - ``qrs_apex_min_delay``, ``signal_path_rsync_min_delay``
+     - ``qrs_apex_min_delay``, ``signal_path_rsync_min_delay`` (``make regress``)
    * - 26
      - A filter commit while a QRS complex is in the chain changes the delay of that one complex.
      - medium
      - Moot for the high-pass and low-pass, which the timing branch does not use. A beat whose fit points straddle a mains setting change gets no R-sync and the settling flag.
-     - ``qrs_mains_change``, ``decimator_timing_switch``, ``signal_path_mains_change``
+     - ``qrs_mains_change``, ``decimator_timing_switch``, ``signal_path_mains_change`` (``make regress``)
    * - 27
      - The 21-tap timing FIR merges an R wave with an S, q or notch within 20 ms and moves the apex by up to 2.4 ticks (6 ticks on a notched R), so a mixed record spreads by about 3.4 ticks with no noise at all.
      - high
      - None in this design. The timing FIR stays, and the detector page states the limitation. The known-issues page lists the measured spread and the next step, which is a timing signal without the 20 ms average.
-     - ``qrs_apex_mix_*`` (known failures)
+     - ``qrs_apex_mix_*`` (``make regress``, known failures)
    * - 28
      - On a wide complex (sigma 40 ms) with 10 to 20 uV rms noise, the 13-point fit and its half-tick clamp give 4.5 to 10 ticks of spread.
      - high
      - None in this design. A fit of a wide complex over its flanks does not end within the confirmation lag, so the detector page states the limitation and the known-issues page lists it.
-     - ``qrs_apex_mix_*`` (broad complexes)
+     - ``qrs_apex_mix_*`` (``make regress``, broad complexes)
    * - 29
      - The held baseline removes the offset of 0.5 mV wander at 0.3 Hz but not its slope, which moves the apex of a wide complex by up to 1.6 ticks.
      - high
      - None in this design. The detector page states the limitation.
-     - ``qrs_apex_mix_*`` (records with wander)
+     - ``qrs_apex_mix_*`` (``make regress``, records with wander)
    * - 30
      - Learned polarity locks onto a wide S wave after the timing FIR, and pulses land 23 to 27 ticks late.
      - high
@@ -204,7 +205,7 @@ not exist yet says so, and the known-issues page lists it.
      - Broadband muscle noise of 100 µV RMS with independent values every 0.125 ms gives steep differences of both signs, and a rise and a fall a few samples apart pass the 2,200 LSB threshold and the shortest width of 2. A higher fixed threshold or a shortest width of 3 costs the 1.5 mV or the 0.1 ms pulses.
      - high
      - Each lead's threshold rises to seven times the larger of its mean first difference over about 32 and about 128 samples. Samples past the threshold stay out of both means, and the means are also updated while a lead is armed and during the hold-off, so a loud burst cannot freeze them. An abrupt burst of 200 µV RMS or more can still give a mark in its first 25 samples, which the pacer page lists.
-     - ``signal_path_pacer_false_b``, ``pacer_muscle``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_noise_pulses``, ``pacer_loud_bursts``
+     - ``signal_path_pacer_false_b`` (``make regress``), ``pacer_muscle``, ``pacer_wideband_8k``, ``pacer_wideband_16k``, ``pacer_noise_pulses``, ``pacer_loud_bursts``
    * - 35
      - The leading edge of a 0.1 ms pulse of about 1.5 mV can pass the threshold in one sample only, and the first sample of its trailing edge then passes it at an age of 1, below the shortest width. Disarming the lead there loses the pulse.
      - high
@@ -214,22 +215,22 @@ not exist yet says so, and the known-issues page lists it.
      - A 40 mV, 1 ms pulse with a -10 mV overshoot of 4 ms time constant. Excision that ends at the trailing edge leaves the overshoot, whose first difference (about 1,140 LSB) stays below the pacer slope threshold and which carries most of the area that rings the notch, so false detections follow for about 84 ticks. A biphasic pulse is marked at its phase change and its second phase passes, and a straight line to the first sample after the edge lands on the overshoot.
      - high
      - The overshoot is modelled as one exponential from the last edge, measured per pulse and subtracted at 16 kHz. The straight line ends on the corrected sample, a mark is final only after the width limit passes with no further edge, the delay line grows to about 3.5 ms and the mains estimate is frozen over pacer windows.
-     - Not built yet. Planned: paced unit and signal-path records with overshoots of 4 to 100 ms of both signs, biphasic pulses, a pulse on an R wave and one on a T wave. Today ``qrs_pacer_*``, ``signal_path_paced_a`` and ``signal_path_paced_b`` show the fault (known failures).
+     - Not built yet. Planned: paced unit and signal-path records with overshoots of 4 to 100 ms of both signs, biphasic pulses, a pulse on an R wave and one on a T wave. Today ``qrs_pacer_*``, ``signal_path_paced_a`` (``make regress``) and ``signal_path_paced_b`` (``make regress``) show the fault (known failures).
    * - 37
      - A broad complex (sigma 22 to 35 ms) ends 55 to 88 ticks after its apex and its falling half-peak crossing comes 26 to 41 ticks after it, while the pulse is due about 36 ticks after the apex, so a fit that needs a baseline after the complex or the falling width cannot finish in time.
      - high
      - The fit uses only samples that exist before the pulse is due: a baseline extrapolated from before the complex, the width measured on the rising side, and an asymmetric span that ends in time for the fit, the divider and D.
-     - Not built yet. Planned: R-sync tests at the largest and smallest D with broad and narrow complexes mixed, every real-time beat pulsed. Today ``signal_path_rsync_select_*`` show beats without a pulse (known failures).
+     - Not built yet. Planned: R-sync tests at the largest and smallest D with broad and narrow complexes mixed, every real-time beat pulsed. Today ``signal_path_rsync_select_*`` (``make regress``) show beats without a pulse (known failures).
    * - 38
      - Without the 20 ms average the timing signal's noise grows by about the square root of 21, and the largest raw sample of a sigma 40 ms complex moves by 4.5 ticks peak to peak at 10 uV, so the coarse tick, RR, window start and feature offsets scatter and a late noise maximum restarts confirmation.
      - high
      - The fiducial tick is picked and confirmed on a copy smoothed to the width of the complex, and the fit on the unsmoothed signal refines it by up to half its span. The jitter target applies to complexes with an R wave (QRS narrower than 120 ms), and broad complexes are pulsed and reported on their own against their computed bound.
-     - Not built yet. Planned: jitter records at 10 and 50 uV, 30 to 240 bpm and every filter setting, with broad complexes reported apart. Today ``qrs_apex_mix_*`` measure the spread (known failures).
+     - Not built yet. Planned: jitter records at 10 and 50 uV, 30 to 240 bpm and every filter setting, with broad complexes reported apart. Today ``qrs_apex_mix_*`` (``make regress``) measure the spread (known failures).
    * - 39
      - A lead rails at about 144 mV for 60 ms and returns. Restoring only the high-pass drops the notch input by about 0.8 of full scale, which rings for about 330 ms at 50 Hz with a slope some 20 times a QRS upstroke, and gives a false beat when the lead joins.
      - medium
      - Every section of the lead's conditioning chain is restored to the steady state of its present input, timed to the decimator output, and the lead joins the detection energy only after its own slope energy has stayed at noise level for a set span.
-     - ``cond_restore`` (railed at each sign, high-pass in use and bypassed, a commit in the restore tick), ``signal_quality_restore``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_240bpm``, ``signal_path_lead_off``, ``top_lead_off_window`` in ``make regress``, ``top_lead_off_window_short`` in ``make test``
+     - ``cond_restore`` (railed at each sign, high-pass in use and bypassed, a commit in the restore tick), ``signal_quality_restore``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_240bpm``, ``signal_path_lead_off`` (``make regress``), ``top_lead_off_window`` in ``make regress``, ``top_lead_off_window_short`` in ``make test``
    * - 40
      - A 160 ms complex of the same amplitude as a narrow biphasic one carries about a tenth of its slope energy, and by the largest D it has reached only 0.06 to 0.16 of the learned signal level against a threshold at a quarter. A longer integrator cannot make up a deficit that grows with width.
      - medium
@@ -269,7 +270,7 @@ not exist yet says so, and the known-issues page lists it.
      - The ticks between a lead's return and its restore carry railed input and then the step of the restore, but every flag of the lead is clear, so a beat window over them reports the lead clean.
      - medium
      - Signal quality keeps a restore mark per lead, set on every unusable tick and cleared after the restore tick, and ORs it into the lead's saturation flag but not into ``usable_o``.
-     - ``signal_quality_restore``, ``signal_path_lead_off``
+     - ``signal_quality_restore``, ``signal_path_lead_off`` (``make regress``)
    * - 48
      - A lead could join on the tick a detection opens or a few ticks before it, so its baseline is taken inside the complex, and a join at s + 19 after a pacer pulse starts its baseline from a timing-blanked sample.
      - medium
@@ -334,22 +335,22 @@ not exist yet says so, and the known-issues page lists it.
      - An overshoot faster than the fastest table entry (a -10 mV overshoot of 0.25 ms) gives a ratio below every bound and is given the 2 ms tail, which adds an error larger than the overshoot it was meant to remove.
      - high
      - A fit is accepted only when the ratio reaches the first bound of the gap used. Otherwise no tail is started, and the fast overshoot, gone within about 10 samples, stays in the output.
-     - ``signal_path_excision_fast_overshoot``
+     - ``signal_path_excision_fast_overshoot`` (``make regress``)
    * - 61
      - A pulse on a rising or falling R wave makes the level at the span end, less the baseline before the span, look like an overshoot, so a 1.5 mV R wave under the span can leave up to 0.22 mV of tail or a step.
      - medium
      - None in this design. The known-issues page lists it with the measured residual.
-     - ``signal_path_excision_on_r`` (RTL against the model, which reports the residual; the weakness itself is listed)
+     - ``signal_path_excision_on_r`` (``make regress``) (RTL against the model, which reports the residual; the weakness itself is listed)
    * - 62
      - A lead that comes off in the middle of a span has its railed level taken as a 2^20 overshoot and gets a 128 ms tail, which corrupts the lead for about a second after it reconnects.
      - medium
      - A lead that is railed or not usable at the span end gets no overshoot and no tail, and a lead's tails are cleared in every sample in which it is not usable.
-     - ``decimator_excision`` (a lead made unusable for 60 ticks during the pulses), ``signal_path_excision_full_scale_lead``
+     - ``decimator_excision`` (a lead made unusable for 60 ticks during the pulses), ``signal_path_excision_full_scale_lead`` (``make regress``)
    * - 63
      - After reset the FIR engine reads 64 line words that were never written, which are X in the gate-level reset check and arbitrary values on silicon, and a burst of them unsettles the 0.05 Hz high-pass for tens of seconds.
      - high
      - The write pointer and a fill counter are reset, and the line reads 0 until it has been written through once after a reset or a soft reset. Tails, pending flags and measurement state are reset.
-     - ``signal_path_excision_clear`` (soft reset between pulses, every output compared with the model), ``decimator_run_clear``
+     - ``signal_path_excision_clear`` (``make regress``, soft reset between pulses, every output compared with the model), ``decimator_run_clear``
    * - 64
      - An edge between the mark's decision and the end of the 48-sample hold (the late trailing edge of a biphasic pulse wider than the longest width) is neither excised nor able to open a mark.
      - low
@@ -359,7 +360,7 @@ not exist yet says so, and the known-issues page lists it.
      - With the decision kept at onset + longest width + 4, the span reaches 52 samples and the baseline 55 words back, exactly the oldest word of a 56-word line, and the blanking window start of mark tick + 6 did not count the later decision.
      - low
      - The line is 64 samples deep (4.0 ms), the onset used for a span is clamped so that the baseline never reaches past the line, and the window start is derived from the delay line as tick + 7 with merges across 9 and 29 ticks. The pacer and decimator pages give the figures.
-     - ``pacer_window``, ``pacer_rail_pulses``, ``signal_path_excision_worked`` (the residual stays inside the window)
+     - ``pacer_window``, ``pacer_rail_pulses``, ``signal_path_excision_worked`` (``make regress``, the residual stays inside the window)
    * - 66
      - The tail values and mains weights do not fit one pass of a 24 x 18 multiplier, so the stated multiply counts per slot were half the real ones.
      - low
@@ -369,12 +370,12 @@ not exist yet says so, and the known-issues page lists it.
      - Raising ``RUN_LIMIT`` to 2,000 bits relies on a modulator that recovers from overload within a pulse, and stops a real overload shorter than 3.9 ms from being flagged.
      - medium
      - ``RUN_LIMIT`` keeps its reset value of 64 bits. A pulse past full scale that flags saturation is listed with its figure in the known issues.
-     - ``signal_path_excision_full_scale_lead`` (the weakness itself is listed)
+     - ``signal_path_excision_full_scale_lead`` (``make regress``, the weakness itself is listed)
    * - 68
      - Rounding a tail step to nearest stops a tail longer than about 512 samples from ever falling below 1 LSB, so it runs to its limit and holds a slot for a second.
      - low
      - Each step rounds the magnitude toward zero, so the magnitude falls on every step and the tail ends below 1 LSB.
-     - ``signal_path_excision_overshoot``, ``signal_path_excision_overshoot_same`` (tails of 4 to 100 ms), ``decimator_excision``
+     - ``signal_path_excision_overshoot`` (``make regress``), ``signal_path_excision_overshoot_same`` (``make regress``, tails of 4 to 100 ms), ``decimator_excision``
    * - 69
      - The R-sync latency bound was given three ways, and with the delay line the largest D of 29 gives 51.36 ms with the 21-tap timing FIR.
      - low

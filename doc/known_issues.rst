@@ -67,7 +67,7 @@ Missed targets and weaknesses
    * - Test time
      - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench and landed link-time optimisation of its build and idle pins driven from a block that never waits, which save 11 to 14 % of a top-level test's CPU time (see the README). The best figure is the last whole run, 28,670 CPU seconds and 73 minutes on 8 cores with layout jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 62 minutes, of which the 39 top-level tests take most. The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs about four hours.
    * - Three beats in flight at 240 ms RR
-     - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
+     - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` (in ``make regress``) checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Snippet write queue full
      - The W queue of the record writer's issue stage can never fill with four bursts outstanding, because at most three bursts owe W beats at once, so its cover point is waived in the coverage report.
 
