@@ -52,7 +52,7 @@ status=0
 [[ -n $cells && -n $area ]] || { echo "synth: cell report unparsed"; status=1; }
 [[ -n $worst_setup && -n $worst_hold ]] || { echo "synth: timing report unparsed"; status=1; }
 [[ $macros -eq 10 ]] || { echo "synth: $macros fakeram7_2048x39 macros, expected 10"; status=1; }
-[[ $small_macros -eq 7 ]] || { echo "synth: $small_macros fakeram7_128x64 macros, expected 7"; status=1; }
+[[ $small_macros -eq 10 ]] || { echo "synth: $small_macros fakeram7_128x64 macros, expected 10"; status=1; }
 [[ $memories -eq 0 ]] || { echo "synth: unmapped memory in the netlist"; status=1; }
 if [[ -n $worst_setup ]] && awk "BEGIN{exit !($worst_setup < 0)}"; then
   echo "synth: negative setup slack"; status=1
