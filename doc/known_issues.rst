@@ -82,6 +82,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on most units
-     - The layout target is every unit routed with no DRC violation and no negative setup or hold slack at both corners. Four of the thirteen units are laid out and pass (``rbl_regs``, ``rbl_rhythm``, ``rbl_snippet_reader``, ``rbl_signal_quality``), and so are ``rbl_qrs_span`` and ``rbl_qrs_search``, two of the seven children by which the QRS detector is laid out, all measured on earlier RTL (before the lead return, and before pacer excision and the register clamp of D). The other units were attempted in several runs of ``make pnr UNIT=...`` on copies of the RTL of the time, at a lower priority on this 8-core, 24 GB machine beside test and design jobs, and none completed. The last runs went as follows. ``rbl_qrs_search`` passed (see the README). The record writer and the reduced tree engine were in detailed routing (the record writer with 957 violations at 30 % of its first iteration, the tree engine's earlier detailed routing having run for over two hours). The lifting engine's detailed routing was stopped by the out-of-memory killer at 8 GB in one run, and its next run was stopped in global routing to keep memory for the test runs. The decimator's and the pacer detector's layouts were stopped because pacer excision changed both, and ``rbl_qrs_output``'s because the QRS detector's lines follow the D range. The conditioning engine, the reduced model store, the beat tracker and four of the QRS detector's children were never laid out. Hold repair at the slow corner takes most of the time before routing (about two hours for the reduced tree engine, whose 2,627 violating endpoints took 7,856 buffers), because the input minimum delay does not scale with the corner, and detailed routing of a unit above about 15,000 cells takes hours at the priority these runs had. The best figure is therefore six of the nineteen parts (twelve units and the seven children of the QRS detector) passing. Two steps are left for a machine the flow can have to itself: an input minimum delay referred to the clock tree's latency at each corner, which would remove most hold buffers, and one layout at a time for units whose detailed routing passes 6 GB.
+     - The layout target is every unit routed with no DRC violation and no negative setup or hold slack at both corners. On RTL 384dbe8 with the port delays referred to a flop of the unit, five units pass (``rbl_snippet_reader``, ``rbl_regs``, ``rbl_rhythm``, ``rbl_signal_quality`` and, for the first time, ``rbl_record_writer``), and so does ``rbl_qrs_span``, one of the seven children by which the QRS detector is laid out. ``rbl_qrs_search`` passed on the RTL before pacer excision, which is the same for that child, with the earlier delays. That makes seven of the nineteen parts (twelve units and the seven children of the QRS detector). The layouts ran at most two at a time on four of the eight cores at a lower priority, with two cores each, beside test jobs and other layouts. The detailed routing of the reduced tree engine (25,198 cells) was stopped by the out-of-memory killer at 8.8 GB in its second iteration, with 2,348 violations left after the first. The beat tracker (35,885 cells) reached 12.4 GB at half of its first detailed routing iteration (1,545 violations) and was stopped, because it shared the machine with a second layout and needs it alone. The conditioning engine was started last and had not finished when the figures were written. The lifting engine and the reduced model store were not started in this round, and the decimator, the pacer detector and five children of the QRS detector wait for RTL that is changing. Each of the two stopped units has had one run to detailed routing on current RTL, so neither has yet had two real attempts. Hold repair no longer dominates the layout time: with the reference pin, the reduced tree engine took 4,654 hold buffers instead of 7,856, and its repair finished within its clock tree step. The remaining buffers come from the 50 ps hold uncertainty and the 25 ps repair margin on short paths between flops, not from the ports.
    * - ``make gates``, the top-level test on the netlist
-     - The test has not been run on a current netlist. The last attempt ran ``make synth`` and then ``make gates`` in a copy of the RTL before pacer excision, at a lower priority beside the design and test jobs; it was stopped in the synthesis step's ABC mapping after 85 minutes (8 CPU minutes), because the RTL was about to change and ``make gates`` refuses a netlist older than the RTL. A second ``make gates`` on the netlist of the RTL with the lead return (349,690 cells in ``make synth``, before the FIR histories moved to macros) was stopped during the Yosys flattening to free memory for other jobs. The first run, on the netlist before the lead return (347,776 cells), went as follows. ``make gates`` was run with four jobs at ``nice -n 10`` on a machine whose eight cores carried 12 to 40 other jobs, where each step got between a thirtieth and a quarter of a core. Yosys took 6,789 s to flatten and map the netlist (365,529 Yosys cells) and Verilator took 426 s, but the C++ compile on four jobs had not finished after 1,500 s, so the test had not started. The reset check from X passed on this netlist. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model). The README gives every step and its time.
+     - The test has not been run on a current netlist. ``make synth`` passed on RTL 384dbe8 (303,505 cells; the synthesis step took 3,521 s of wall time, 746 s of CPU and 6.1 GB). ``make gates JOBS=2`` on that netlist passed the reset check from X (242 s, 111 s of CPU) and flattened the netlist in 574 s (531 s of CPU), and was then stopped in its Verilator step to free memory for a unit layout in detailed routing. A second run was started later and had not reached the test when these figures were written. An earlier netlist needed 5.5 GB in the Yosys step and more than 1,500 s for a C++ compile on four jobs that did not finish, so the test needs a machine with a few free cores for several hours. The same bench passes on the RTL (1.21 s of ECG, two beats, one record compared with the model).

@@ -102,8 +102,9 @@ make lint elab test coverage formal mutants
 - `make synth` (outside CI) synthesizes the whole design with the OpenROAD
   flow's synthesis step for ASAP7 and times the netlist with OpenSTA at the
   slow corner. `rbl_ram_sp` places the lifting histories and the node RAMs on
-  10 `fakeram7_2048x39` macros, and the FIR histories and the 64 node words
-  past 2,048 in each lane on 7 `fakeram7_128x64` macros. It fails on negative
+  10 `fakeram7_2048x39` macros, and the FIR histories, the excision delay
+  lines and the 64 node words past 2,048 in each lane on 10 `fakeram7_128x64`
+  macros. It fails on negative
   slack, a missing or unparsed report, another count of either macro, or an
   unmapped memory.
 
@@ -126,8 +127,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms for the CIC and FIR stages | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured), plus exactly 4.0 ms (32,768 cycles) in the excision delay line | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 275,405 cells, 71,389 um2 with 10 `fakeram7_2048x39` and 7 `fakeram7_128x64` macros (349,690 cells and 80,596 um2 before the FIR histories and the node words past 2,048 moved to the small macros) | `make synth` |
-| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 22.3 ns, hold slack 0.0 ps, before placement (data pins only) | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 303,505 cells, 75,619 um2 with 10 `fakeram7_2048x39` and 10 `fakeram7_128x64` macros (275,405 cells and 71,389 um2 before pacer excision) | `make synth` |
+| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 47.6 ns on data paths and 10.0 ns on the reset recovery check, whose net is driven by one unbuffered inverter before placement; hold slack 0.0 ps | `make synth` |
 | Top-level simulation speed | | 130 CPU seconds per simulated second with coverage counting and 149 without, against 151 and 168 for a run alongside it of the testbench without link-time optimisation and with waiting pin drivers. Measured on `top_smoke` (4.44 s simulated) by the `make test` runner, three simulations at a time on an 8-core machine loaded by other jobs, so an idle core needs fewer CPU seconds | `top_smoke` |
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make test` time | 10 minutes on 8 cores | 3,737 s (62 minutes) for 266 tests on 8 cores, with layout jobs on the machine at a lower priority (missed, see the known issues) | `make test` inside `.ci/run` |
@@ -136,7 +137,7 @@ Every figure below was measured by `make test` in the test named, except where t
 ## Layout
 
 `make pnr` (outside CI) lays out the design unit by unit with the stock
-OpenROAD flow for ASAP7, because the whole block (275,405 cells in `make synth` before pacer excision) is far past
+OpenROAD flow for ASAP7, because the whole block (303,505 cells in `make synth`) is far past
 the 40,000 cells that the flow routes in a session. Every unit uses one
 configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/constraints.sdc`). `make pnr UNIT=rbl_regs` lays out one unit, and
@@ -147,23 +148,46 @@ router DRC violation, or negative setup or hold slack at the slow (WC) or fast
 
 The clock is 8.192 MHz (122,070 ps) with 500 ps setup and 50 ps hold
 uncertainty. Every port is timed as if a register on the same clock tree sat
-on the other side:
+on the other side. The port delays are referred to the clock pin of one flop
+of the unit (`-reference_pin`, the first flop that OpenSTA lists). Once the
+clock is propagated they start from the tree latency of that flop at each
+corner, so the minimum delays are only the clock-to-output time (30 ps) and the
+hold time (10 ps) of the neighbouring register.
 
 | Delay | Value |
 | --- | --- |
 | Input and output, maximum | 36,621 ps (30 % of the cycle) |
-| Input, minimum | 100 ps |
-| Output, minimum | -80 ps |
+| Input, minimum | 30 ps |
+| Output, minimum | -10 ps |
 
-The minimum delays model the fast corner. Because they do not scale with the
-corner, the inputs take hold buffers at the slow corner, and hold repair takes
-most of the layout time of a unit with wide registered ports. In
-`make pnr UNIT=rbl_tree_engine` the reduced tree engine took 7,856 hold
-buffers, which added 18 % to its cell area, and `rbl_qrs_output` needs more
-buffers than half its instance count, so the repair may insert as many buffers
-as the unit has instances. Hold is repaired to 25 ps, because the clock tree
-after extraction is up to 20 ps faster at the fast corner than the flow's
-estimate.
+OpenSTA keeps one reference pin for each port and clock, so the maximum delays
+are referred to the same flop. Their value is unchanged, and the tree latency
+moves them by less than 0.1 ns. The 50 ps hold uncertainty covers the skew
+between the reference flop and the register of the neighbouring unit, which a
+unit layout cannot see. Before clock tree synthesis the clock is ideal and the
+delays start from the clock edge.
+
+The flow keeps the reference pin in the constraints that it writes at every
+stage. In `make pnr UNIT=rbl_qrs_span` the reference flop's clock arrived at
+81 ps at WC and 42 ps at BC after routing, and the worst hold paths of both
+corners started there. The earlier minimum delays (100 ps and -80 ps from the
+ideal edge) modelled the fast corner only, so every input took hold buffers at
+the slow corner. On the same RTL, hold repair of `rbl_snippet_reader` started
+from a worst slack of -64 ps on 336 endpoints and inserted 972 buffers with
+those delays, and from -13 ps on 345 endpoints with 904 buffers with the
+delays of the table.
+
+Hold is repaired to 25 ps, because the clock tree after extraction is up to
+20 ps faster at the fast corner than the flow's estimate. The repair may insert
+as many buffers as the unit has instances, instead of the flow's fifth, because
+a small unit with wide registered ports needs more (`rbl_qrs_output` needed
+more than half its instance count with the earlier delays).
+
+Synthesis keeps the 512 by 15 sine table of the excision tracker (7,680 bits)
+as an inferred memory, above the flow's limit of 4,096 bits. The table is
+constant and maps to gates, so both configurations raise
+`SYNTH_MEMORY_MAX_BITS` to exactly its size, and a larger memory outside the
+RAM wrapper still stops synthesis.
 
 The model store and the tree engine are laid out at a reduced size
 (`rbl_pnr_pkg::ReducedCfg`: 16 trees, 16 features and 16 node words past the
@@ -212,21 +236,28 @@ FIR engine.
 
 The two-flop reset synchronizer is left to the top level.
 
-| Unit | Cells | Area (um2) | Setup slack WC / BC | Hold slack WC / BC | Result | Measured by |
-| --- | --- | --- | --- | --- | --- | --- |
-| `rbl_regs` | 4,572 | 866 | 47.3 / 47.9 ns | 36.3 / 6.4 ps | routed, 0 DRC | `make pnr UNIT=rbl_regs` |
-| `rbl_rhythm` | 5,258 | 1,055 | 84.4 / 84.7 ns | 60.6 / 9.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_rhythm` |
-| `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) | `make pnr UNIT=rbl_snippet_reader` |
-| `rbl_signal_quality` | 9,751 | 1,347 | 83.5 / 84.3 ns | 68.3 / 5.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_signal_quality` |
-| `rbl_qrs_span` (QRS detector) | 2,184 | 259 | 46.5 / 47.5 ns | 36.6 / 22.1 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` |
-| `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_search` |
+| Unit | Cells | Area (um2) | Setup slack WC / BC | Hold slack WC / BC | Hold buffers | Result | RTL | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rbl_snippet_reader` | 2,780 | 447 | 47.8 / 48.1 ns | 69.1 / 20.2 ps | 904 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_snippet_reader` |
+| `rbl_regs` | 4,726 | 893 | 47.2 / 47.8 ns | 66.1 / 18.5 ps | 2,092 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_regs` |
+| `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 229 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_rhythm` |
+| `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 768 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_signal_quality` |
+| `rbl_record_writer` | 22,438 | 3,769 | 46.8 / 47.6 ns | 56.8 / 17.4 ps | 7,255 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_record_writer` |
+| `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | 249 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_qrs_span` |
+| `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | | routed, 0 DRC | d31dfed, earlier delays | `make pnr UNIT=rbl_qrs_search` |
+| `rbl_tree_engine` (reduced) | 25,198 | | | | 4,654 | not finished, detailed routing stopped by the out-of-memory killer at 8.8 GB with 2,348 violations after its second iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_tree_engine` |
+| `rbl_beat_tracker` | 35,885 | | | | 2,062 | not finished, detailed routing stopped at 12.4 GB with 1,545 violations at half of its first iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_beat_tracker` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
-hold buffers included. The first three rows were measured on the RTL of the
-learning-length change, and the others on the RTL that blocks a model swap in a
-clear cycle. The child cell counts are from the same RTL, except that of
-`rbl_qrs_decision`, which comes from the first RTL that contains it. The `rbl_qrs_search` row was measured on the RTL before pacer excision, which is the same for that child. The units
-that are not listed have not completed a layout, which the known issues list as a missed target.
+hold buffers included. The RTL column names the commit of the RTL and, where
+it differs, the commit of the constraint file (a22a52c introduced the reference
+pin). The `rbl_qrs_search` row was measured on the RTL before pacer excision,
+which is the same for that child, with the minimum delays referred to the ideal
+edge. The child cell counts above are from earlier RTL. The units that are not
+listed (`rbl_lifting_engine`, `rbl_cond_engine`, `rbl_model_store`,
+`rbl_pacer_detector`, `rbl_decimator` and five children of the QRS detector)
+have not completed a layout on current RTL, which the known issues list as a
+missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
 synthesized netlist in two simulations that run side by side.
@@ -252,19 +283,19 @@ prints the wall and CPU time of every step.
 
 | Step | Result | Wall time |
 | --- | --- | --- |
-| Icarus build of the reset check | built | 1,113 s |
-| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 2,825 s (188 s of CPU) |
-| Yosys flattening and ABC mapping | 365,529 Yosys cells, 5.5 GB peak | 6,789 s |
-| Verilator | 115 MB of C++ in 287 files | 426 s |
-| C++ compile on 4 jobs, 159 units | not finished, 7 runtime units compiled | over 1,500 s |
-| Top-level test `gates` | not started | |
+| Icarus build of the reset check | built | 55 s (25 s of CPU) |
+| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 242 s (111 s of CPU) |
+| Yosys flattening and ABC mapping | 326,644 Yosys cells | 574 s (531 s of CPU) |
+| Verilator | stopped after a few seconds | |
+| C++ compile and top-level test `gates` | not started | |
 
-The rows were measured by `make gates JOBS=4` under `nice -n 10` on the
-netlist of `make synth` (347,776 cells), while 12 to 40 other jobs shared the
-eight cores, so the wall times are many times the CPU times. The one exception
-is the reset check run. It was stopped early inside `make gates`, and the
-Icarus image built by that run was then simulated again by hand. The test on the netlist
-has not finished yet (see the known issues).
+The rows were measured by `make gates JOBS=2` under `nice -n 10` on the
+netlist of `make synth` (303,505 cells, RTL 384dbe8), while other jobs shared
+the eight cores. The run was stopped in its Verilator step to free memory for
+a unit layout in detailed routing, so the top-level test on the netlist has not
+run (see the known issues). An earlier netlist (347,776 cells) needed 5.5 GB in
+the Yosys step, 115 MB of C++ from Verilator, and more than 1,500 s for a C++
+compile on four jobs that did not finish.
 
 ## Repository
 
