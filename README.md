@@ -161,8 +161,8 @@ hold time (10 ps) of the neighbouring register.
 | Output, minimum | -10 ps |
 
 OpenSTA keeps one reference pin for each port and clock, so the maximum delays
-are referred to the same flop. Their value is unchanged, and the tree latency
-moves them by less than 0.1 ns. The 50 ps hold uncertainty covers the skew
+are referred to the same flop. Their value is unchanged, and they move by the
+tree latency, well under 1 ns against 36.6 ns. The 50 ps hold uncertainty covers the skew
 between the reference flop and the register of the neighbouring unit, which a
 unit layout cannot see. Before clock tree synthesis the clock is ideal and the
 delays start from the clock edge.
