@@ -243,6 +243,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 229 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_rhythm` |
 | `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 768 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_signal_quality` |
 | `rbl_record_writer` | 22,438 | 3,769 | 46.8 / 47.6 ns | 56.8 / 17.4 ps | 7,255 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_record_writer` |
+| `rbl_cond_engine` | 23,721 | 3,463 | 47.7 / 48.0 ns | 76.7 / 20.4 ps | 329 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_cond_engine` |
 | `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | 249 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_qrs_span` |
 | `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | | routed, 0 DRC | d31dfed, earlier delays | `make pnr UNIT=rbl_qrs_search` |
 | `rbl_tree_engine` (reduced) | 25,198 | | | | 4,654 | not finished, detailed routing stopped by the out-of-memory killer at 8.8 GB with 2,348 violations after its second iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_tree_engine` |
@@ -254,7 +255,7 @@ it differs, the commit of the constraint file (a22a52c introduced the reference
 pin). The `rbl_qrs_search` row was measured on the RTL before pacer excision,
 which is the same for that child, with the minimum delays referred to the ideal
 edge. The child cell counts above are from earlier RTL. The units that are not
-listed (`rbl_lifting_engine`, `rbl_cond_engine`, `rbl_model_store`,
+listed (`rbl_lifting_engine`, `rbl_model_store`,
 `rbl_pacer_detector`, `rbl_decimator` and five children of the QRS detector)
 have not completed a layout on current RTL, which the known issues list as a
 missed target.
