@@ -194,7 +194,7 @@ those of a unit. The cell counts below come from the synthesis step of
 
 | Parent | Child | Cells |
 | --- | --- | --- |
-| `rbl_qrs_detector` | `rbl_qrs_output` | 2,075 |
+| `rbl_qrs_detector` | `rbl_qrs_output` | 2,183 |
 | | `rbl_qrs_span` | 2,184 |
 | | `rbl_qrs_search` | 2,939 |
 | | `rbl_qrs_fit` | 8,531 |
@@ -226,13 +226,14 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_rhythm` | 5,258 | 1,055 | 84.4 / 84.7 ns | 60.6 / 9.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_rhythm` |
 | `rbl_snippet_reader` | 2,780 | 429 | 47.8 / 48.1 ns | 17.0 / 10.3 ps | routed, 0 DRC (with an earlier hold margin of 15 ps) | `make pnr UNIT=rbl_snippet_reader` |
 | `rbl_signal_quality` | 9,751 | 1,347 | 83.5 / 84.3 ns | 68.3 / 5.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_signal_quality` |
-| `rbl_qrs_span` (QRS detector) | 2,184 | 259 | 46.5 / 47.5 ns | 36.6 / 22.1 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` |
+| `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_output` on 37ba5df |
+| `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` on 37ba5df |
 | `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_search` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
-learning-length change, and the others on the RTL that blocks a model swap in a
-clear cycle. The child cell counts are from the same RTL, except that of
+learning-length change, and `rbl_signal_quality` on the RTL that blocks a model swap in a
+clear cycle. A row that names a commit was measured on the RTL of that commit. A child with a row has its cell count from the same run. The other child cell counts come from the RTL that blocks a model swap in a clear cycle, except that of
 `rbl_qrs_decision`, which comes from the first RTL that contains it. The `rbl_qrs_search` row was measured on the RTL before pacer excision, which is the same for that child. The units
 that are not listed have not completed a layout, which the known issues list as a missed target.
 
