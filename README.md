@@ -228,13 +228,14 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_signal_quality` | 9,751 | 1,347 | 83.5 / 84.3 ns | 68.3 / 5.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_signal_quality` |
 | `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_output` on 37ba5df |
 | `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` on 37ba5df |
-| `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_search` |
+| `rbl_qrs_search` (QRS detector) | 2,939 | 425 | 47.4 / 47.9 ns | 74.7 / 20.0 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_search` on 37ba5df |
+| `rbl_qrs_fit` (QRS detector) | 8,531 | 950 | 83.6 / 84.3 ns | 84.6 / 19.3 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_fit` on 37ba5df |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
 learning-length change, and `rbl_signal_quality` on the RTL that blocks a model swap in a
 clear cycle. A row that names a commit was measured on the RTL of that commit. A child with a row has its cell count from the same run. The other child cell counts come from the RTL that blocks a model swap in a clear cycle, except that of
-`rbl_qrs_decision`, which comes from the first RTL that contains it. The `rbl_qrs_search` row was measured on the RTL before pacer excision, which is the same for that child. The units
+`rbl_qrs_decision`, which comes from the first RTL that contains it. The units
 that are not listed have not completed a layout, which the known issues list as a missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
