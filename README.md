@@ -198,8 +198,8 @@ those of a unit. The cell counts below come from the synthesis step of
 | | `rbl_qrs_span` | 2,184 |
 | | `rbl_qrs_search` | 2,939 |
 | | `rbl_qrs_fit` | 8,531 |
-| | `rbl_qrs_decision` | 11,465 |
-| | `rbl_qrs_front` | 11,546 |
+| | `rbl_qrs_decision` | 11,445 |
+| | `rbl_qrs_front` | 13,018 |
 | | `rbl_qrs_timing` | 12,856 |
 
 Note that logic of the detector outside its children is not laid out, and a
@@ -230,12 +230,13 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_span` on 37ba5df |
 | `rbl_qrs_search` (QRS detector) | 2,939 | 425 | 47.4 / 47.9 ns | 74.7 / 20.0 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_search` on 37ba5df |
 | `rbl_qrs_fit` (QRS detector) | 8,531 | 950 | 83.6 / 84.3 ns | 84.6 / 19.3 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_fit` on 37ba5df |
+| `rbl_qrs_decision` (QRS detector) | 11,445 | 1,376 | 45.7 / 47.1 ns | 72.0 / 21.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_decision` on 37ba5df |
+| `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_front` on 37ba5df |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
 learning-length change, and `rbl_signal_quality` on the RTL that blocks a model swap in a
-clear cycle. A row that names a commit was measured on the RTL of that commit. A child with a row has its cell count from the same run. The other child cell counts come from the RTL that blocks a model swap in a clear cycle, except that of
-`rbl_qrs_decision`, which comes from the first RTL that contains it. The units
+clear cycle. A row that names a commit was measured on the RTL of that commit. A child with a row has its cell count from the same run. The other child cell counts come from the RTL that blocks a model swap in a clear cycle. The units
 that are not listed have not completed a layout, which the known issues list as a missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
