@@ -189,7 +189,9 @@ them carry exactly three leads. `make pnr UNIT=rbl_qrs_detector` lays out the
 seven children of the detector, and you can also name one child alone, for
 example `make pnr UNIT=rbl_qrs_fit`. A child keeps its default parameters,
 which are the values that its parent passes, and its ports are constrained like
-those of a unit. The cell counts below come from the synthesis step of
+those of a unit. `rbl_qrs_join` and `rbl_qrs_rsync` are not children of the detector
+itself. They are laid out inside `rbl_qrs_front` and `rbl_qrs_output`, which
+instantiate them. The cell counts below come from the synthesis step of
 `make pnr UNIT=...` for each child.
 
 | Parent | Child | Cells |
@@ -199,15 +201,15 @@ those of a unit. The cell counts below come from the synthesis step of
 | | `rbl_qrs_search` | 2,939 |
 | | `rbl_qrs_fit` | 8,531 |
 | | `rbl_qrs_decision` | 11,445 |
+| | `rbl_qrs_timing` | 12,845 |
 | | `rbl_qrs_front` | 13,018 |
-| | `rbl_qrs_timing` | 12,856 |
 
 Note that logic of the detector outside its children is not laid out, and a
 path through it is timed only by `make synth`. This is only the lead selection
 (three AND gates), because the tick capture, the signal and noise levels, the
 thresholds and the detection state are in `rbl_qrs_decision`. The children
-together take 51,596 cells, more than the 43,647 of the detector synthesized
-whole, because synthesis of a child alone cannot share logic across its ports.
+together take 53,145 cells, more than the 43,647 that the detector took
+synthesized whole on earlier RTL, because synthesis of a child alone cannot share logic across its ports.
 
 The decimator is laid out whole. Its FIR engine places each of its three
 128-word histories of 24 bits on one `fakeram7_128x64` macro, whose LEF gives
@@ -232,11 +234,13 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_qrs_fit` (QRS detector) | 8,531 | 950 | 83.6 / 84.3 ns | 84.6 / 19.3 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_fit` on 37ba5df |
 | `rbl_qrs_decision` (QRS detector) | 11,445 | 1,376 | 45.7 / 47.1 ns | 72.0 / 21.2 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_decision` on 37ba5df |
 | `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_front` on 37ba5df |
+| `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | routed, 0 DRC | `make pnr UNIT=rbl_qrs_timing` on 37ba5df |
+| `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | routed, 0 DRC | `make pnr UNIT=rbl_pacer_detector` on 37ba5df |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The first three rows were measured on the RTL of the
 learning-length change, and `rbl_signal_quality` on the RTL that blocks a model swap in a
-clear cycle. A row that names a commit was measured on the RTL of that commit. A child with a row has its cell count from the same run. The other child cell counts come from the RTL that blocks a model swap in a clear cycle. The units
+clear cycle. A row that names a commit was measured on the RTL of that commit. The child cell counts come from the same runs. The units
 that are not listed have not completed a layout, which the known issues list as a missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
