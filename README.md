@@ -216,25 +216,27 @@ them carry exactly three leads. `make pnr UNIT=rbl_qrs_detector` lays out the
 seven children of the detector, and you can also name one child alone, for
 example `make pnr UNIT=rbl_qrs_fit`. A child keeps its default parameters,
 which are the values that its parent passes, and its ports are constrained like
-those of a unit. The cell counts below come from the synthesis step of
+those of a unit. `rbl_qrs_join` and `rbl_qrs_rsync` are not children of the detector
+itself. They are laid out inside `rbl_qrs_front` and `rbl_qrs_output`, which
+instantiate them. The cell counts below come from the synthesis step of
 `make pnr UNIT=...` for each child.
 
 | Parent | Child | Cells |
 | --- | --- | --- |
-| `rbl_qrs_detector` | `rbl_qrs_output` | 2,075 |
+| `rbl_qrs_detector` | `rbl_qrs_output` | 2,183 |
 | | `rbl_qrs_span` | 2,184 |
 | | `rbl_qrs_search` | 2,939 |
 | | `rbl_qrs_fit` | 8,531 |
-| | `rbl_qrs_decision` | 11,465 |
-| | `rbl_qrs_front` | 11,546 |
-| | `rbl_qrs_timing` | 12,856 |
+| | `rbl_qrs_decision` | 11,445 |
+| | `rbl_qrs_timing` | 12,845 |
+| | `rbl_qrs_front` | 13,018 |
 
 Note that logic of the detector outside its children is not laid out, and a
 path through it is timed only by `make synth`. This is only the lead selection
 (three AND gates), because the tick capture, the signal and noise levels, the
 thresholds and the detection state are in `rbl_qrs_decision`. The children
-together take 51,596 cells, more than the 43,647 of the detector synthesized
-whole, because synthesis of a child alone cannot share logic across its ports.
+together take 53,145 cells, more than the 43,647 that the detector took
+synthesized whole on earlier RTL, because synthesis of a child alone cannot share logic across its ports.
 
 The decimator is laid out whole. Its FIR engine places each of its three
 128-word histories of 24 bits on one `fakeram7_128x64` macro, whose LEF gives
@@ -255,21 +257,24 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 768 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_signal_quality` |
 | `rbl_record_writer` | 22,438 | 3,769 | 46.8 / 47.6 ns | 56.8 / 17.4 ps | 7,255 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_record_writer` |
 | `rbl_cond_engine` | 23,721 | 3,463 | 47.7 / 48.0 ns | 76.7 / 20.4 ps | 329 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_cond_engine` |
-| `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | 249 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_qrs_span` |
-| `rbl_qrs_search` (QRS detector) | 2,939 | 430 | 47.4 / 47.9 ns | 32.2 / 12.9 ps | | routed, 0 DRC | d31dfed, earlier delays | `make pnr UNIT=rbl_qrs_search` |
+| `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_output` |
+| `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_span` |
+| `rbl_qrs_search` (QRS detector) | 2,939 | 425 | 47.4 / 47.9 ns | 74.7 / 20.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_search` |
+| `rbl_qrs_fit` (QRS detector) | 8,531 | 950 | 83.6 / 84.3 ns | 84.6 / 19.3 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_fit` |
+| `rbl_qrs_decision` (QRS detector) | 11,445 | 1,376 | 45.7 / 47.1 ns | 72.0 / 21.2 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_decision` |
+| `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_front` |
+| `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_timing` |
+| `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
 | `rbl_tree_engine` (reduced) | 25,198 | | | | 4,654 | not finished, detailed routing stopped by the out-of-memory killer at 8.8 GB with 2,348 violations after its second iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_tree_engine` |
 | `rbl_beat_tracker` | 35,885 | | | | 2,062 | not finished, detailed routing stopped at 12.4 GB with 1,545 violations at half of its first iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_beat_tracker` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The RTL column names the commit of the RTL and, where
 it differs, the commit of the constraint file (a22a52c introduced the reference
-pin). The `rbl_qrs_search` row was measured on the RTL before pacer excision,
-which is the same for that child, with the minimum delays referred to the ideal
-edge. The child cell counts above are from earlier RTL. The units that are not
-listed (`rbl_lifting_engine`, `rbl_model_store`,
-`rbl_pacer_detector`, `rbl_decimator` and five children of the QRS detector)
-have not completed a layout on current RTL, which the known issues list as a
-missed target.
+pin, and 37ba5df holds both). The hold buffer count of the 37ba5df rows was not
+recorded. The units that are not listed (`rbl_lifting_engine`,
+`rbl_model_store` and `rbl_decimator`) have not completed a layout on current
+RTL, which the known issues list as a missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
 synthesized netlist in two simulations that run side by side.
