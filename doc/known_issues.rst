@@ -65,7 +65,7 @@ Missed targets and weaknesses
    * - Coverage of two units
      - ``make coverage`` passes for the whole design (98 % of lines and 96 % of branches in the last full run), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, because Verilator 5.052 does not count those calls. A ten-line module whose function of a two-bit select is called from a continuous assignment and from an ``always_comb`` block, with the select stepping through all four values, showed every case item of the function with a count of zero. No test or exclusion closes them yet, and the per-unit figures cannot show which of those items the tests reach. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
-     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, moved the long statistical records to ``make regress`` with shorter records of the same generators in their place, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second attempt profiled the top-level bench and landed link-time optimisation of its build and idle pins driven from a block that never waits, which save 11 to 14 % of a top-level test's CPU time (see the README). The best figure is the last whole run, 28,670 CPU seconds and 73 minutes on 8 cores with layout jobs at a lower priority (``/usr/bin/time -v bash .ci/run``), with ``make test`` taking 62 minutes, of which the 39 top-level tests take most. The run under ``taskset -c 0,1`` was not made, because at that CPU time it needs about four hours.
+     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second landed link-time optimisation of the top-level bench and idle pins driven from a block that never waits (11 to 14 % less CPU per top-level test). The third changed what CI runs: ``make test`` is now the CI tier, with 14 short top-level tests and the signal-path records under about 100 CPU seconds, ``make regress`` adds the 41 full-length top-level tests and the long records, and each mutant runs against its cheapest unit test (``make mutants`` fell from 1,866 to 622 CPU seconds). The best figures, from a clean clone of 64df345 with an empty HOME, are 10,416 CPU seconds and 93.5 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``, 251 checks passed), so the time is met and the CPU target is missed by 16 %. Two unit layouts in detailed routing ran on the other six cores during that run and filled the memory, and its ``make test`` took 9,148 CPU seconds, where the same tests took 4,415 in a run on six cores (fb931a1), so the figure depends on the load of the machine, which the target does not fix. The top-level tests dominate (the ten longest are all top-level, 335 to 798 CPU seconds each in the two-core run, against the aim of about 200). ``make test`` took 32 minutes on six cores with ``JOBS=5``, against ten minutes on eight.
    * - Three beats in flight at 240 ms RR
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` (in ``make regress``) checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Snippet write queue full
