@@ -265,16 +265,20 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_front` |
 | `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_timing` |
 | `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
-| `rbl_tree_engine` (reduced) | 25,198 | | | | 4,654 | not finished, detailed routing stopped by the out-of-memory killer at 8.8 GB with 2,348 violations after its second iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_tree_engine` |
-| `rbl_beat_tracker` | 35,885 | | | | 2,062 | not finished, detailed routing stopped at 12.4 GB with 1,545 violations at half of its first iteration | 384dbe8, a22a52c | `make pnr UNIT=rbl_beat_tracker` |
+| `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_lifting_engine` |
+| `rbl_beat_tracker` | 35,885 | 5,710 | 47.0 / 47.7 ns | 78.3 / 13.3 ps | 2,063 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_beat_tracker` |
+| `rbl_tree_engine` (reduced) | 25,198 | | | | 4,694 | not finished, in detailed routing with 2,265 violations at half of its first iteration (6.8 GB) | 64df345 | `make pnr UNIT=rbl_tree_engine` |
+| `rbl_model_store` (reduced) | 26,313 | | | | 4,318 | not finished, in detailed routing with 3,889 violations at half of its first iteration (15.6 GB) | 64df345 | `make pnr UNIT=rbl_model_store` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The RTL column names the commit of the RTL and, where
 it differs, the commit of the constraint file (a22a52c introduced the reference
 pin, and 37ba5df holds both). The hold buffer count of the 37ba5df rows was not
-recorded. The units that are not listed (`rbl_lifting_engine`,
-`rbl_model_store` and `rbl_decimator`) have not completed a layout on current
-RTL, which the known issues list as a missed target.
+recorded. The area of the lifting engine includes its six RAM macros. The
+hold buffers are those of the clock tree step and of global routing together.
+The decimator has not been laid out on current RTL, and the tree engine and
+the model store had not finished when the table was written, which the known
+issues list as a missed target.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
 synthesized netlist in two simulations that run side by side.
