@@ -163,7 +163,7 @@ Register map
      - ``CTRL``
      - RW
      - 0
-     - [0] ``RUN``, [1] ``SOFT_RESET``
+     - [0] ``RUN``, [1] ``SOFT_RESET`` (write 1 to start a soft reset, reads 1 while it runs)
    * - 0x008
      - ``STATUS``
      - RO
@@ -183,12 +183,12 @@ Register map
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - one bit per interrupt source
+     - [11:0] one bit per interrupt source, write 1 to clear
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one bit per interrupt source
+     - [11:0] one bit per interrupt source
    * - 0x030
      - ``BEAT_COUNT``
      - RO
@@ -353,7 +353,7 @@ Register map
      - ``RING_SIZE``
      - RW
      - 0
-     - [15:0] capacity in records, writable only while the ring is disabled
+     - [15:0] slots in records, writable only while the ring is disabled. The ring holds at most ``RING_SIZE`` minus 1 records, so a size below 2 drops every record
    * - 0x10C + 0x20 r
      - ``RING_HEAD``
      - RO
@@ -363,17 +363,17 @@ Register map
      - ``RING_TAIL``
      - RW
      - 0
-     - [15:0] index of the next record software will read
+     - [15:0] index of the next record software will read, refused unless below ``RING_SIZE``
    * - 0x114 + 0x20 r
      - ``RING_DROPS``
      - RW
      - 0
-     - records dropped, saturating, any write clears
+     - [31:0] records dropped, saturating, any write clears
    * - 0x118 + 0x20 r
      - ``RING_FAILED``
      - RW
      - 0
-     - records with an error response, saturating, any write clears
+     - [31:0] records with an error response, saturating, any write clears
    * - 0x11C + 0x20 r
      - ``RING_ERROR``
      - RW
@@ -503,6 +503,8 @@ Requests that meet
      - Outcome
    * - ``IRQ_STATUS`` write of 1 and a new event of the same source in one cycle
      - the bit stays set
+   * - two interrupt sources in one cycle
+     - each sets its own bit. Events of one source in one cycle (drops in two rings, for example) set its bit once
    * - ``TIME_LO`` read in the cycle the timebase carries into bit 32
      - ``TIME_LO`` and the latched ``TIME_HI`` are one value of the timebase, taken in the same cycle
    * - ``COND_COMMIT`` and a tick boundary in one cycle
@@ -511,6 +513,10 @@ Requests that meet
      - refused with ``pslverr``
    * - ``MODEL_LOAD`` while a bank is pending
      - the pending bank is cleared and the load starts
+   * - load pulse of ``MODEL_LOAD`` and a swap due in one cycle (a beat allocation with a bank pending)
+     - the swap is made and the pending model becomes active (interrupt 7), and the load targets the bank that the swap has just made inactive
+   * - ``MODEL_LOAD`` write while a soft reset runs
+     - completed without ``pslverr``, but no load starts and no status or interrupt follows, so you must wait for interrupt 10 before you start a load
    * - ``MODEL_LOAD`` while a load is running
      - refused with ``pslverr``
    * - ``RING_TAIL`` write and a head update in one cycle
@@ -527,10 +533,22 @@ Requests that meet
      - no effect, no ``pslverr`` (unless refused as above)
    * - ``RING_ERROR`` write with bit 31 clear
      - no effect, no ``pslverr``
+   * - ``RING_DROPS`` or ``RING_FAILED`` write and a dropped or failed record
+     - the clear pulse restarts the count, so a record counted up to and including the access-phase cycle is cleared and one in the cycle after it or later is counted
+   * - ``RING_ERROR`` clear and the latch of a failed index in one cycle
+     - the new index is kept and bit 31 stays 1. A head held before a failed record moves on in the cycle after the clear pulse and latches that record
    * - ``SNIPPET_REQUEST`` write and a beat record in the cycle the request pulse leaves the register block
      - the request takes that beat record
    * - ``SNIPPET_REQUEST`` write while a request is pending
      - no effect beyond the pending request, which takes the next beat record
+   * - ``SNIPPET_REQUEST`` write while a soft reset runs
+     - the request is lost. The clear empties the snippet reader, and a beat record that takes the request during the drain is dropped with its snippet
+   * - soft reset while a snippet is written
+     - the snippet is dropped and counted in ``RING_DROPS`` of ring 2, as the records page describes
+   * - soft reset while a model load runs
+     - the load ends with reason 12 (aborted) and interrupt 6, a pending bank is cleared and the active model is kept
+   * - soft reset while a filter commit is pending
+     - the soft reset neither cancels nor delays the commit. It takes effect at the next tick that the engine starts, during the drain or after the clear (a tick in the cycle of the clear is not started), and until then ``COND_SELECT``, ``COND_COEF_DATA`` and ``COND_COMMIT`` writes are refused
    * - ``LEARN_TICKS`` write while the detector learns
      - the running learning period ends at the new length, or on the next learning tick when that many ticks have already passed
    * - ``LEARN_TICKS`` write and a detector tick
@@ -553,8 +571,11 @@ Soft reset
 
 A write of 1 to ``CTRL.SOFT_RESET`` starts the drain described in the design
 page. ``STATUS`` bit 0 and ``CTRL`` bit 1 read 1 from the cycle after the
-write until the single cycle in which the units are cleared, and interrupt 10
-is set in the cycle after that. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
+write up to and including the single cycle in which the units are cleared,
+and interrupt 10 is set in the cycle after that. The same write also sets
+``RUN`` from bit 0, so write 0x3 to keep the filters running. Every register
+can be accessed while the soft reset runs, and the first access after it
+needs nothing special. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
 ``LEAD_JOINED`` read zero from the cycle after the units are cleared, and
 ``JOIN_QUIET`` keeps its value like every other writable register. A lead
 that is usable after the soft reset is not restored, because the clear also
