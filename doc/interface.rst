@@ -507,8 +507,8 @@ Requests that meet
      - each sets its own bit. Events of one source in one cycle (drops in two rings, for example) set its bit once
    * - ``TIME_LO`` read in the cycle the timebase carries into bit 32
      - ``TIME_LO`` and the latched ``TIME_HI`` are one value of the timebase, taken in the same cycle
-   * - ``COND_COMMIT`` and a tick boundary in one cycle
-     - the commit takes effect at the start of the next tick's program, never partly
+   * - commit pulse of ``COND_COMMIT`` and the conditioning engine's tick strobe in one cycle
+     - the commit takes effect for that tick, whose program starts in the next cycle, and ``STATUS`` bit 1 does not rise. A commit never takes effect inside a program
    * - ``COND_SELECT``, ``COND_COEF_DATA`` or ``COND_COMMIT`` write while a commit is pending
      - refused with ``pslverr``
    * - ``MODEL_LOAD`` while a bank is pending

@@ -147,8 +147,9 @@ the inactive bank, so ``pending_o`` falls at once. The load then waits while
 reads of an aborted load are still outstanding. When the wait ends the target
 bank stops being valid and the first burst is issued. ``loading_o`` is high
 from the cycle after ``load_i`` until the result pulse. A ``load_i`` while
-``loading_o`` is high or while ``drain_i`` is high is ignored (the register
-block refuses it).
+``loading_o`` is high or while ``drain_i`` is high is ignored. The register
+block refuses a ``MODEL_LOAD`` write while ``loading_o`` is high, but it
+completes one during a soft reset without an error, so that load is lost.
 
 AXI reads
 ^^^^^^^^^
