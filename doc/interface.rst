@@ -141,7 +141,8 @@ writes.
 Write pulses to the units (a section select, a coefficient write, a commit, a
 load start, a counter or error clear) leave the register block in the cycle
 after the access phase. The unit's busy status (commit pending, loading)
-rises in the cycle after the pulse, so the next access already sees it.
+rises in the cycle after the pulse, so the next access already sees it. A
+commit that meets the tick strobe is done at once instead (see below).
 
 Register map
 ------------
@@ -523,6 +524,8 @@ Requests that meet
      - order is free, both take effect, and the room check of the next record sees both
    * - ``RING_BASE`` or ``RING_SIZE`` write while the ring is enabled
      - refused with ``pslverr``
+   * - ``RING_BASE`` or ``RING_SIZE`` write after ``RING_CTRL.ENABLE`` is cleared, while records admitted earlier are still queued or written
+     - accepted. A record whose address is issued after the write goes to its slot under the new ``RING_BASE``, and the head steps with the new ``RING_SIZE``. No register shows when the last admitted record is done, so write them only after ``RING_HEAD`` has stopped moving
    * - ``RING_TAIL`` write of a value not below ``RING_SIZE``
      - refused with ``pslverr``
    * - ``RING_CTRL.ENABLE`` set from 0 to 1
