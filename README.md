@@ -267,8 +267,8 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
 | `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_lifting_engine` |
 | `rbl_beat_tracker` | 35,885 | 5,710 | 47.0 / 47.7 ns | 78.3 / 13.3 ps | 2,063 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_beat_tracker` |
-| `rbl_tree_engine` (reduced) | 25,198 | | | | 4,694 | not finished, in detailed routing with 2,265 violations at half of its first iteration (6.8 GB) | 64df345 | `make pnr UNIT=rbl_tree_engine` |
-| `rbl_model_store` (reduced) | 26,313 | | | | 4,318 | not finished, in detailed routing with 3,889 violations at half of its first iteration (15.6 GB) | 64df345 | `make pnr UNIT=rbl_model_store` |
+| `rbl_tree_engine` (reduced) | 25,198 | 3,574 | 82.8 / 84.0 ns | 73.5 / 19.3 ps | 4,694 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_tree_engine` |
+| `rbl_model_store` (reduced) | 26,313 | 18,261 | 47.2 / 47.8 ns | 70.2 / 6.7 ps | 4,318 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_model_store` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers included. The RTL column names the commit of the RTL and, where
