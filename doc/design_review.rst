@@ -391,3 +391,8 @@ not exist yet says so, and the known-issues page lists it.
      - low
      - The pacer detector takes ``PACER_SLOPE``, both fields of ``PACER_WIDTH`` and ``PACER_BLANK`` in the sample where a mark opens and holds them until the mark closes, for every lead. A write while a mark is open takes effect in the first sample after it closes. Assertions check that the held settings do not change while a mark is open.
      - ``pacer_width_onset`` (unit, ``make test``)
+   * - 72
+     - A soft reset whose drain rises in the cycle of a load's last image word (the CRC) lets the loader take that word, so the load is accepted with reason 0 and interrupt 5, and the clear then drops the pending bank without a reject or a swap.
+     - medium
+     - The loader drops a beat that arrives in the first cycle of the drain, and a failed load that ends in that cycle takes reason 12, so a load running when the drain rises always ends aborted.
+     - ``tree_drain_last_word`` (unit, ``make test``: the drain one word before, with and one word after the last word)

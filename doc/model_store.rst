@@ -304,7 +304,9 @@ already presented is held until it is accepted, and it receives every
 outstanding burst. ``drained_o`` is high while ``drain_i`` is high and no
 burst is outstanding. A load that is waiting or running when ``drain_i`` rises
 is aborted: once its last outstanding beat has arrived it ends with reason 12
-(aborted) and a reject pulse.
+(aborted) and a reject pulse. A beat that arrives in the cycle ``drain_i``
+rises is dropped, so this holds also when that beat carries the CRC word or
+when a load that has already failed ends in that cycle.
 
 ``clear_i`` returns the loader to idle and keeps the accepted banks, so the
 active model, its bank and version survive. A load still waiting or running is

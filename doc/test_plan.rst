@@ -550,7 +550,7 @@ lists behind a changed unit or model whenever that unit or model changes.
      - none
    * - Tree engine and model store
      - walks, the verdict budget, malformed images, reloads, swaps, drain, clear and reset
-     - ``tree_no_model``, ``tree_basic``, ``tree_random``, ``tree_random_seed2``, ``tree_random_seed3``, ``tree_budget_edge``, ``tree_latency``, ``tree_malformed``, ``tree_large``, ``tree_reload``, ``tree_swap``, ``tree_drain_clear``, ``tree_reset``
+     - ``tree_no_model``, ``tree_basic``, ``tree_random``, ``tree_random_seed2``, ``tree_random_seed3``, ``tree_budget_edge``, ``tree_latency``, ``tree_malformed``, ``tree_large``, ``tree_reload``, ``tree_swap``, ``tree_drain_clear``, ``tree_drain_last_word``, ``tree_reset``
      - none
    * - Beat model
      - the beat path model's own parts
@@ -691,7 +691,7 @@ failure still runs in its tier and is listed in the known issues.
      - ``record_writer_errors``
      - none
    * - 9
-     - ``top_hard_reset``, ``top_soft_reset``, ``record_writer_drain``, ``tree_drain_clear``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``, ``top_hard_reset_snippet``, ``top_records_busy``, ``top_hard_reset_short``, ``top_soft_reset_short``, ``top_hard_reset_snippet_short``, ``top_records_busy_short``
+     - ``top_hard_reset``, ``top_soft_reset``, ``record_writer_drain``, ``tree_drain_clear``, ``tree_drain_last_word``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``top_hard_reset_fiducial``, ``top_soft_reset_fiducial``, ``top_hard_reset_snippet``, ``top_records_busy``, ``top_hard_reset_short``, ``top_soft_reset_short``, ``top_hard_reset_snippet_short``, ``top_records_busy_short``
      - none
    * - 10
      - ``cond_commits``, ``top_filter_settings``

@@ -252,7 +252,9 @@ module rbl_loader
   end
 
   // Decode the word in flight
-  assign take = r_fire && (state_q == LoadRun) && !failed_q && !aborted_q;
+  // Drop the word that meets the drain's first cycle, so a load in flight when the drain rises
+  // always ends aborted, even when that word is its last
+  assign take = r_fire && (state_q == LoadRun) && !failed_q && !aborted_q && !drain_i;
   assign data = axi_rsp_i.r.data;
   assign error_response = (axi_rsp_i.r.resp != AxiRespOkay);
   assign in_desc = (word_q >= word_t'(HeaderWords)) && (word_q < desc_end);
@@ -421,7 +423,7 @@ module rbl_loader
         finish_reason = word_reason;
       end else if ((failed_q || aborted_q) && quiet_o) begin
         finish = 1'b1;
-        finish_reason = aborted_q ? LoadAborted : reason_q;
+        finish_reason = (aborted_q || drain_i) ? LoadAborted : reason_q;
       end
     end
   end

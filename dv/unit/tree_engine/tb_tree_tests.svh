@@ -618,6 +618,59 @@ task automatic test_drain_clear();
   finish_beats();
 endtask
 
+// Soft reset drain that rises in the cycle of the last image word, one cycle before it, or after it
+task automatic test_drain_last_word();
+  int first;
+  int second;
+  int words;
+  int fired;
+  word_t image[$];
+  first = random_model("first", 601, 12, 8, 4, 2);
+  second = random_model("second", 602, 16, 8, 5, -1);
+  load_and_check(first);
+  models[second].build(image);
+  words = image.size();
+
+  for (int offset = -1; offset <= 1; offset++) begin
+    $display("%0d drain at word %0d of %0d", cycle, words + offset, words);
+    u_memory.r_stall = 0;
+    // A drain before or with the last word aborts the load, one after it leaves an accepted bank
+    start_load(second, (offset <= 0) ? 12 : budget_reason(models[second]));
+    fired = 0;
+    while (fired < words + offset - 1 || !(axi_rsp.r_valid && axi_req.r_ready)) begin
+      @(posedge clk);
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        fired++;
+      end
+      @(negedge clk);
+      if (results != results_at_start) begin
+        break;
+      end
+    end
+    drain = 1'b1;
+    while (!drained) begin
+      @(negedge clk);
+    end
+    wait_result();
+    if (u_memory.outstanding() != 0) begin
+      fail("drained with bursts outstanding");
+    end
+    if ((offset <= 0) && (pending || loading)) begin
+      fail("an aborted load left a pending bank");
+    end
+    do_clear();
+    drain = 1'b0;
+    if (pending || bank_valid[1-active_bank]) begin
+      fail("pending bank survived the clear");
+    end
+    run_beats(2, 100, 100);
+    finish_beats();
+  end
+  load_and_check(second);
+  run_beats(3, 100, 100);
+  finish_beats();
+endtask
+
 // Hard reset in mid-load and mid-walk, then a load and a beat right after it
 task automatic test_reset();
   int first;
@@ -660,6 +713,7 @@ task automatic run_test(string test);
     "reload": test_reload();
     "swap": test_swap();
     "drain_clear": test_drain_clear();
+    "drain_last_word": test_drain_last_word();
     "reset": test_reset();
     default: fail($sformatf("unknown test %s", test));
   endcase
