@@ -2,8 +2,8 @@ Roblin-ECG interface
 ====================
 
 This page specifies what is seen at the ports and registers of ``rbl_top``.
-The model image is specified in the model image page and the records in the
-records page.
+The model image is specified in Model image, and the records and rings in
+Records and rings.
 
 Parameters
 ----------
@@ -98,7 +98,7 @@ Ports
    * - ``axi_req_o``, ``axi_rsp_i``
      - out, in
      - struct
-     - AXI4 manager, 32-bit address and data
+     - AXI4 manager, 32-bit address and data, 4-bit ID
    * - ``irq_o``
      - out
      - 1
@@ -119,30 +119,59 @@ on the falling edge, 8 cycles after each rising edge. The value captured is
 be stable from the fourth clock edge after the rising edge until the falling
 edge.
 
+AXI4
+^^^^
+
+The record writer drives the write channels and the model loader the read
+channels. Every burst is INCR with 4-byte beats, at most 16 beats long, and
+never crosses a 4 KB boundary. Every ID is 0, so the responses of a channel
+return in order, and the lock, cache, protection and QoS fields are zero. At
+most ``WRITE_BURSTS`` write bursts and 2 read bursts (``Cfg.ReadBursts``)
+await their response. A W beat can be presented before its burst's AW
+handshake. ``r_ready`` is high in every cycle after reset, and ``b_ready`` is
+high while a write response is owed.
+
+During a soft reset the W beats of a record that can no longer complete are
+sent with ``wstrb`` zero, so the interconnect must accept a beat without
+strobes. A write response other than OKAY marks its record failed, and a read
+response other than OKAY rejects the load with reason 1.
+
 Reset
 ^^^^^
 
-While ``rst_ni`` is low and for two cycles after it rises, ``pready``,
-``irq_o``, ``rsync_o`` and every AXI valid and ready output are low. The first
-APB access that starts after that completes normally.
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer. Number the rising edges of ``clk_i`` from the first one at which
+the synchronizer samples ``rst_ni`` high. The block leaves reset at edge 2,
+and its registers first change at edge 3. ``pready`` is low while ``rst_ni``
+is low and up to edge 3, so an access phase that is open before edge 3 waits
+and completes with ``pready`` in the cycle after edge 3. ``r_ready`` rises at
+edge 3. ``irq_o``, ``rsync_o`` and the AXI valid outputs are low in reset and
+stay low until the block has something to signal. After reset every register
+holds the value of the Reset column of the register map.
 
 APB4
 ----
 
 Every access completes with ``pready`` in its access phase, so transfers take
 two cycles. Writes need ``pstrb`` equal to ``4'hF``. A write with any other
-strobe, an access to an address that is not in the map, a write to a
-read-only register and a write that the register refuses are completed with
-``pslverr`` and change nothing. A read never has a side effect except
-``TIME_LO``. A read of a write-only register returns zero without
-``pslverr``. ``pprot`` is ignored. Fields not listed read as zero and ignore
-writes.
+strobe, an access to an address that is not in the map (an address that is
+not a multiple of 4 included), a write to a read-only register and a write
+that the register refuses are completed with ``pslverr`` and change nothing.
+A read never has a side effect except ``TIME_LO``. A read of a write-only
+register returns zero without ``pslverr``. ``pprot`` is ignored. Fields not
+listed read as zero and ignore writes.
+
+A write takes effect at the clock edge that ends its access phase. The next
+access reads the new value, and a unit uses it from the cycle after the access
+phase in whatever work it does from then on. The units that take a register
+only at a strobe or hold it for a while are named under Requests that meet.
 
 Write pulses to the units (a section select, a coefficient write, a commit, a
-load start, a counter or error clear) leave the register block in the cycle
-after the access phase. The unit's busy status (commit pending, loading)
-rises in the cycle after the pulse, so the next access already sees it. A
-commit that meets the tick strobe is done at once instead (see below).
+load start, a snippet request, a counter or error clear) leave the register
+block in the cycle after the access phase. The unit's busy status (commit
+pending, loading) rises in the cycle after the pulse, so the next access
+already sees it. A commit that meets the tick strobe is done at once instead
+(see below).
 
 Register map
 ------------
@@ -164,7 +193,7 @@ Register map
      - ``CTRL``
      - RW
      - 0
-     - [0] ``RUN``, [1] ``SOFT_RESET`` (write 1 to start a soft reset, reads 1 while it runs)
+     - [0] ``RUN``, the decimator and the pacer detector run while it is 1. While it is 0 no tick is produced and the timebase stops. [1] ``SOFT_RESET``, write 1 to start a soft reset, reads 1 while it runs
    * - 0x008
      - ``STATUS``
      - RO
@@ -174,7 +203,7 @@ Register map
      - ``TIME_LO``
      - RO
      - 0
-     - timebase [31:0], read latches [47:32] into ``TIME_HI``
+     - timebase [31:0] in ticks of 1 ms (8,192 cycles), the time base of every record. A read latches [47:32] into ``TIME_HI``
    * - 0x014
      - ``TIME_HI``
      - RO
@@ -194,27 +223,27 @@ Register map
      - ``BEAT_COUNT``
      - RO
      - 0
-     - fiducials allocated, wraps
+     - [31:0] fiducials allocated to a beat slot, wraps, cleared by a soft reset
    * - 0x034
      - ``SLOT_OVERFLOW``
      - RO
      - 0
-     - [15:0] fiducials with no free slot, saturating
+     - [15:0] fiducials with no free slot, saturating, cleared by a soft reset
    * - 0x038
      - ``SEARCH_BACK``
      - RO
      - 0
-     - [15:0] search-back fiducials, saturating
+     - [15:0] search-back fiducials, saturating, cleared by a soft reset
    * - 0x03C
      - ``SEARCH_BACK_DROP``
      - RO
      - 0
-     - [15:0] search-back candidates dropped, saturating
+     - [15:0] search-back candidates dropped, saturating, cleared by a soft reset
    * - 0x040
      - ``COND_SELECT``
      - RW
      - 0x01
-     - [0] ``HP_HIGH`` (0.5 Hz, else 0.05 Hz), [1] ``NOTCH_60`` (60 Hz, else 50 Hz), [2] ``LP_HIGH`` (150 Hz, else 40 Hz), [4] ``HP_BYPASS``, [5] ``NOTCH_BYPASS``, [6] ``LP_BYPASS``
+     - [0] ``HP_HIGH`` (0.5 Hz, else 0.05 Hz), [1] ``NOTCH_60`` (60 Hz, else 50 Hz), [2] ``LP_HIGH`` (150 Hz, else 40 Hz), [4] ``HP_BYPASS``, [5] ``NOTCH_BYPASS``, [6] ``LP_BYPASS``. A write loads the standard coefficients of the new setting into the shadow bank and discards the coefficient writes made since the last commit. The filters change only at the next commit
    * - 0x044
      - ``COND_COMMIT``
      - WO
@@ -224,12 +253,12 @@ Register map
      - ``COND_COEF_INDEX``
      - RW
      - 0
-     - [7:0] shadow coefficient index
+     - [7:0] shadow coefficient index 8s + c, with section s (0 high-pass, 1 notch, 2 low-pass) and coefficient c (0 to 4 for ``a1``, ``a2``, ``d``, ``c1``, ``c2``)
    * - 0x04C
      - ``COND_COEF_DATA``
      - RW
-     - table
-     - shadow coefficient at ``COND_COEF_INDEX``, format in the conditioning engine page
+     - reset bank
+     - shadow coefficient at ``COND_COEF_INDEX``, [11:0] mantissa and [20:16] right shift as in Conditioning engine. An index outside the map reads zero and ignores writes without ``pslverr``. After reset both banks hold the coefficients of ``COND_SELECT`` = 0x01
    * - 0x050
      - ``BEAT_SHIFT``
      - RW
@@ -239,7 +268,7 @@ Register map
      - ``LEAD_OFF_DEBOUNCE``
      - RW
      - 16
-     - [7:0] ticks
+     - [7:0] ticks, 0 acts as 1
    * - 0x064
      - ``RUN_LIMIT``
      - RW
@@ -248,23 +277,23 @@ Register map
    * - 0x068
      - ``FLAT_THRESHOLD``
      - RW
-     - see signal quality
-     - [23:0]
+     - 0x002000
+     - [23:0], see Signal quality
    * - 0x06C
      - ``NOISE_THRESHOLD``
      - RW
-     - see signal quality
-     - [31:0]
+     - 0x00060000
+     - [31:0], see Signal quality
    * - 0x070
      - ``QUALITY``
      - RO
      - 0
-     - [4k+3:4k] flags of lead k in the last tick (``quality_t``)
+     - [4k+3:4k] flags of lead k in the last tick: [4k] lead-off, [4k+1] saturation, [4k+2] flat line, [4k+3] muscle noise. Zero from a soft reset until the next tick
    * - 0x074
      - ``LEAD_RESTORES``
      - RO
      - 0
-     - [8k+7:8k] conditioning restores requested for lead k, wraps
+     - [8k+7:8k] conditioning restores requested for lead k, wraps, cleared by a soft reset
    * - 0x080
      - ``RSYNC_DELAY``
      - RW
@@ -304,7 +333,7 @@ Register map
      - ``RSYNC_LATE``
      - RO
      - 0
-     - [15:0] real-time beats decided too late for their R-sync pulse, paced and settling ones included, saturating
+     - [15:0] real-time beats decided too late for their R-sync pulse, paced and settling ones included, saturating, cleared by a soft reset
    * - 0x0A0
      - ``PRE_FIDUCIAL``
      - RW
@@ -319,12 +348,12 @@ Register map
      - ``LEAD_JOINED``
      - RO
      - 0
-     - [2:0] leads joined to the QRS detector after the last tick
+     - [2:0] leads joined to the QRS detector after the last tick, cleared by a soft reset
    * - 0x0C0
      - ``MODEL_ADDR``
      - RW
      - 0
-     - [31:2] image byte address
+     - [31:2] image byte address, read when a load starts
    * - 0x0C4
      - ``MODEL_LOAD``
      - WO
@@ -334,12 +363,12 @@ Register map
      - ``MODEL_STATUS``
      - RO
      - 0
-     - [0] loading, [1] pending, [2] valid, [3] active bank, [11:8] reason of the last load, [31:16] active version
+     - [0] loading, [1] pending, [2] valid, [3] active bank, [11:8] reason of the last load, [31:16] active version. An accepted model is pending until the next fiducial is allocated, when it becomes active. A soft reset clears [1:0], writes reason 12 if a load was running and keeps the rest
    * - 0x0CC
      - ``MODEL_PENDING``
      - RO
      - 0
-     - [15:0] version of the pending model
+     - [15:0] version of the pending model, 0 while none is pending
    * - 0x100 + 0x20 r
      - ``RING_CTRL``
      - RW
@@ -359,7 +388,7 @@ Register map
      - ``RING_HEAD``
      - RO
      - 0
-     - [15:0] index of the next record the block will publish
+     - [15:0] index of the next record the block will publish, kept by a soft reset
    * - 0x110 + 0x20 r
      - ``RING_TAIL``
      - RW
@@ -369,17 +398,17 @@ Register map
      - ``RING_DROPS``
      - RW
      - 0
-     - [31:0] records dropped, saturating, any write clears
+     - [31:0] records dropped, saturating, any write clears. A soft reset keeps the count and adds the records it drops
    * - 0x118 + 0x20 r
      - ``RING_FAILED``
      - RW
      - 0
-     - [31:0] records with an error response, saturating, any write clears
+     - [31:0] records with an error response, saturating, any write clears, kept by a soft reset
    * - 0x11C + 0x20 r
      - ``RING_ERROR``
      - RW
      - 0
-     - [31] valid, [15:0] index of the first failed record, write [31] = 1 to clear
+     - [31] valid, [15:0] index of the first failed record, write [31] = 1 to clear, kept by a soft reset
    * - 0x160
      - ``WRITE_BURSTS``
      - RW
@@ -393,58 +422,58 @@ Register map
    * - 0x184
      - ``PACER_SLOPE``
      - RW
-     - see the pacer detector page
+     - 2200
      - [15:0] slope threshold on the first difference of the 16 kHz CIC output. A write takes effect from the next 16 kHz sample, or, while a pacer mark is open, from the first sample after it closes
    * - 0x188
      - ``PACER_WIDTH``
      - RW
-     - see the pacer detector page
+     - 0x2402
      - [7:0] shortest pulse in 16 kHz samples, clamped to at least 1, and [15:8] longest, clamped to at most 40. A write takes effect as for ``PACER_SLOPE``
    * - 0x18C
      - ``PACER_BLANK``
      - RW
-     - see the pacer detector page
+     - 24
      - [7:0] blanking length in ticks, clamped to at least 1. A write takes effect as for ``PACER_SLOPE``
    * - 0x190
      - ``PACER_COUNT``
      - RO
      - 0
-     - pacer pulses detected, wraps
+     - [31:0] pacer pulses detected, wraps, cleared by a soft reset
    * - 0x1A0
      - ``EVENT_ENABLE``
      - RW
-     - see the rhythm page
-     - bit k-1 enables event kind k (1 heart rate, 2 pause, 3 ventricular run, 4 bigeminy, 5 pacer)
+     - 0x1F
+     - [4:0], bit k-1 enables event kind k (1 heart rate, 2 pause, 3 ventricular run, 4 bigeminy, 5 pacer)
    * - 0x1A4
      - ``HEART_RATE_INTERVAL``
      - RW
-     - see the rhythm page
+     - 60
      - [7:0] beats between heart-rate events, clamped to at least 1
    * - 0x1A8
      - ``RUN_LENGTH``
      - RW
-     - see the rhythm page
+     - 3
      - [7:0] ventricular beats that make a run, clamped to at least 2
    * - 0x1AC
      - ``BIGEMINY_LENGTH``
      - RW
-     - see the rhythm page
+     - 6
      - [7:0] alternating beats that make bigeminy, clamped to at least 4
    * - 0x1B0
      - ``HEART_RATE``
      - RO
      - 0
-     - [15:0] current heart rate, format in the rhythm page
+     - [15:0] current heart rate in 1/16 beats per minute (see Rhythm and event unit), cleared by a soft reset
    * - 0x1B4
      - ``EVENT_DROPS``
      - RO
      - 0
-     - [15:0] events dropped in the rhythm unit, saturating
+     - [15:0] events dropped in the rhythm unit, saturating, cleared by a soft reset
    * - 0x1C0
      - ``SNIPPET_POLICY``
      - RW
      - 0
-     - [4:0] class mask, [15:8] every Nth beat (0 off)
+     - [4:0] class mask, bit c picks every beat record of class c, [15:8] N, picks every Nth beat record (0 off)
    * - 0x1C4
      - ``SNIPPET_REQUEST``
      - WO
@@ -454,7 +483,7 @@ Register map
      - ``SNIPPET_TRUNCATED``
      - RO
      - 0
-     - [15:0] snippets overtaken by the history, saturating
+     - [15:0] snippets overtaken by the history, saturating, kept by a soft reset and cleared only by ``rst_ni``
 
 Clamped fields read back the clamped value.
 
@@ -491,8 +520,30 @@ Interrupts
    * - 11
      - a filter commit took effect
 
-``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``.
+A source sets its ``IRQ_STATUS`` bit whatever ``IRQ_ENABLE`` holds, and the
+bit stays set until software clears it. ``irq_o`` is high while any bit is set
+in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+Start-up
+--------
+
+A typical start after ``rst_ni`` is:
+
+#. Read ``ID`` (0x52424C01) once the reset has ended.
+#. For each ring in use, write ``RING_BASE`` and ``RING_SIZE`` and then set
+   ``RING_CTRL.ENABLE``.
+#. Write the image address to ``MODEL_ADDR`` and 1 to ``MODEL_LOAD``.
+   Interrupt 5 or 6 reports the result. An accepted model becomes active at
+   the next fiducial (interrupt 7), and beats before that carry the no-model
+   flag.
+#. If the filter setting must change, write ``COND_SELECT`` and then
+   ``COND_COMMIT``. The commit takes effect at the first tick after ``RUN`` is
+   set.
+#. Write ``IRQ_ENABLE`` and then 1 to ``CTRL.RUN``.
+
+The QRS detector reports no beat during its first learning period of
+``LEARN_TICKS`` ticks. Software reads the records from ``RING_TAIL`` up to
+``RING_HEAD`` and then writes the new tail.
 
 Requests that meet
 ------------------
@@ -512,6 +563,8 @@ Requests that meet
      - the commit takes effect for that tick, whose program starts in the next cycle, and ``STATUS`` bit 1 does not rise. A commit never takes effect inside a program
    * - ``COND_SELECT``, ``COND_COEF_DATA`` or ``COND_COMMIT`` write while a commit is pending
      - refused with ``pslverr``
+   * - ``COND_COMMIT`` write while ``CTRL.RUN`` is 0
+     - no tick starts, so the commit stays pending, and the writes above are refused, until the first tick after ``RUN`` is set
    * - ``MODEL_LOAD`` while a bank is pending
      - the pending bank is cleared and the load starts
    * - load pulse of ``MODEL_LOAD`` and a swap due in one cycle (a beat allocation with a bank pending)
@@ -520,6 +573,8 @@ Requests that meet
      - completed without ``pslverr``, but no load starts and no status or interrupt follows, so you must wait for interrupt 10 before you start a load
    * - ``MODEL_LOAD`` while a load is running
      - refused with ``pslverr``
+   * - ``MODEL_ADDR`` write while a load is running
+     - accepted. The running load keeps the address it started with, and the next load uses the new one
    * - ``RING_TAIL`` write and a head update in one cycle
      - order is free, both take effect, and the room check of the next record sees both
    * - ``RING_BASE`` or ``RING_SIZE`` write while the ring is enabled
@@ -528,6 +583,8 @@ Requests that meet
      - accepted. A record whose address is issued after the write goes to its slot under the new ``RING_BASE``, and the head steps with the new ``RING_SIZE``. No register shows when the last admitted record is done, so write them only after ``RING_HEAD`` has stopped moving
    * - ``RING_TAIL`` write of a value not below ``RING_SIZE``
      - refused with ``pslverr``
+   * - ``WRITE_BURSTS`` lowered below the number of write bursts awaiting a response
+     - no burst is cut. No new address is issued until fewer bursts than the new value await a response
    * - ``RING_CTRL.ENABLE`` set from 0 to 1
      - head and tail become 0
    * - ``CTRL`` write while a soft reset runs
@@ -542,12 +599,14 @@ Requests that meet
      - the new index is kept and bit 31 stays 1. A head held before a failed record moves on in the cycle after the clear pulse and latches that record
    * - ``SNIPPET_REQUEST`` write and a beat record in the cycle the request pulse leaves the register block
      - the request takes that beat record
+   * - ``SNIPPET_POLICY`` or ``PRE_FIDUCIAL`` write and a beat record
+     - the snippet reader uses the values that the registers hold in the cycle the beat record arrives
    * - ``SNIPPET_REQUEST`` write while a request is pending
      - no effect beyond the pending request, which takes the next beat record
    * - ``SNIPPET_REQUEST`` write while a soft reset runs
      - the request is lost. The clear empties the snippet reader, and a beat record that takes the request during the drain is dropped with its snippet
    * - soft reset while a snippet is written
-     - the snippet is dropped and counted in ``RING_DROPS`` of ring 2, as the records page describes
+     - the snippet is dropped and counted in ``RING_DROPS`` of ring 2, as Records and rings describes
    * - soft reset while a model load runs
      - the load ends with reason 12 (aborted) and interrupt 6, a pending bank is cleared and the active model is kept
    * - soft reset while a filter commit is pending
@@ -556,6 +615,8 @@ Requests that meet
      - the running learning period ends at the new length, or on the next learning tick when that many ticks have already passed
    * - ``LEARN_TICKS`` write and a detector tick
      - the detector samples the register in the cycle of its tick strobe, 121 cycles after the timebase takes the tick's index. A write whose access phase comes before that cycle applies to that tick, and one whose access phase is in that cycle or later applies from the next tick
+   * - ``RSYNC_WIDTH``, ``REFRACTORY``, ``PAUSE``, ``LEAD_ENABLE`` or ``RSYNC_POLARITY`` write and a detector tick
+     - as for ``LEARN_TICKS``, the detector samples the register in the cycle of its tick strobe
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
    * - ``PACER_SLOPE``, ``PACER_WIDTH`` or ``PACER_BLANK`` write while a mark is open
@@ -572,15 +633,31 @@ Requests that meet
 Soft reset
 ----------
 
-A write of 1 to ``CTRL.SOFT_RESET`` starts the drain described in the design
-page. ``STATUS`` bit 0 and ``CTRL`` bit 1 read 1 from the cycle after the
-write up to and including the single cycle in which the units are cleared,
-and interrupt 10 is set in the cycle after that. The same write also sets
-``RUN`` from bit 0, so write 0x3 to keep the filters running. Every register
-can be accessed while the soft reset runs, and the first access after it
-needs nothing special. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
-``LEAD_JOINED`` read zero from the cycle after the units are cleared, and
-``JOIN_QUIET`` keeps its value like every other writable register. A lead
-that is usable after the soft reset is not restored, because the clear also
-empties the decimator and the conditioning states, which start again from
-zero.
+A write of 1 to ``CTRL.SOFT_RESET`` starts the drain described in Roblin-ECG
+design, section Resets. The same write also sets ``RUN`` from bit 0, so write
+0x3 to keep the filters running. Every register can be accessed while the soft
+reset runs, and the first access after it needs nothing special.
+
+Count cycles from the access phase of the write as cycle 0. ``CTRL`` bit 1 and
+``STATUS`` bit 0 read 1 from cycle 1. The units are cleared in the single
+cycle after the first cycle, from cycle 1 on, in which the record writer and
+the loader are both idle, so the clear comes in cycle 2 at the earliest. Both
+bits read 1 up to and including the cycle of the clear. In the cycle after the
+clear the bits read 0, interrupt 10 is set, and the counters below read their
+cleared values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - After a soft reset
+     - Registers
+   * - kept
+     - every RW register, ``IRQ_STATUS``, the timebase (``TIME_LO``, ``TIME_HI``), ``SNIPPET_TRUNCATED``, ``RING_HEAD``, ``RING_DROPS`` (with the records that the soft reset drops added), ``RING_FAILED``, ``RING_ERROR``, ``STATUS`` bit 1 and the active model with its ``MODEL_STATUS`` fields
+   * - cleared
+     - ``BEAT_COUNT``, ``SLOT_OVERFLOW``, ``SEARCH_BACK``, ``SEARCH_BACK_DROP``, ``QUALITY``, ``LEAD_RESTORES``, ``RSYNC_LATE``, ``LEAD_JOINED``, ``PACER_COUNT``, ``HEART_RATE``, ``EVENT_DROPS``, ``MODEL_PENDING`` and ``MODEL_STATUS`` bits 0 and 1
+   * - changed
+     - ``MODEL_STATUS`` reason 12 if a load was running
+
+A lead that is usable after the soft reset is not restored, because the clear
+also empties the decimator and the conditioning states, which start again
+from zero.
