@@ -19,10 +19,15 @@ when it is offered, before any of its samples is read, and it is dropped
 while the previous snippet is still being written. A dropped record increments ``RING_DROPS`` and
 raises interrupt 3. Every record produced, dropped or not, takes the next
 16-bit sequence number of its ring, so a gap in the sequence shows a drop.
-Sequence numbers restart at 0 when the ring is enabled.
+Sequence numbers restart at 0 when the ring is enabled. A soft reset keeps
+them, together with the head and the ring counters.
 
 A record is written as INCR bursts of at most 16 words with every strobe set,
-and no burst crosses a 4 KB boundary. Up to ``WRITE_BURSTS`` bursts are
+and no burst crosses a 4 KB boundary. A soft reset drops every record that is
+not yet complete, counts it in ``RING_DROPS`` and gives its slot out again.
+Such a record may have written part of its slot before the soft reset, and
+its W beats sent during the drain carry no strobes. The slot lies beyond the
+head and is written again by the next record. Up to ``WRITE_BURSTS`` bursts are
 outstanding. Once every burst of a record has a response, and every earlier
 record of the ring has been published, the head moves past the record and
 the record's interrupt is raised.
@@ -39,7 +44,8 @@ are written while there is room and dropped after that.
 Beat record
 -----------
 
-Nine words.
+Nine words. Every tick in a record is a value of the 48-bit timebase that
+``TIME_LO`` and ``TIME_HI`` show. Every bit not listed is zero.
 
 .. list-table::
    :header-rows: 1
@@ -67,7 +73,7 @@ Nine words.
      - class: 0 normal, 1 supraventricular ectopic, 2 ventricular ectopic, 3 fusion, 4 unclassifiable
    * - 2
      - 31:20
-     - quality mask, lead k in bits [23+4k:20+4k] as ``quality_t``
+     - quality mask, lead k in bits [23+4k:20+4k], with lead-off, saturation, flat line and muscle noise from the lowest bit up, each set when the beat window of the lead touched a tick with that flag
    * - 3
      - 15:0, 31:16
      - score 0, score 1
@@ -90,9 +96,35 @@ Nine words.
 Event record
 ------------
 
-Four words: word 0 holds the sequence number in [15:0], the record type 2 in
-[23:16] and the event kind in [31:24]; words 1 and 2 hold the tick; word 3
-holds the value.
+Four words. The kinds and their values are listed in Rhythm and event unit,
+section Events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - sequence number
+   * - 0
+     - 23:16
+     - record type, 2
+   * - 0
+     - 31:24
+     - event kind, 1 to 5
+   * - 1
+     - 31:0
+     - tick [31:0]
+   * - 2
+     - 15:0
+     - tick [47:32]
+   * - 3
+     - 31:0
+     - value
+
+Word 2 bits [31:16] are zero.
 
 Snippet record
 --------------
@@ -130,7 +162,7 @@ get a snippet.
      - sequence number that the beat record took in the beat ring
    * - 3
      - 11:0
-     - quality mask of the beat record, lead k in bits [3+4k:4k] as ``quality_t``
+     - quality mask of the beat record, lead k in bits [3+4k:4k] in the same bit order as in the beat record
    * - 3
      - 18:16
      - class of the beat record
