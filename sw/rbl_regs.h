@@ -150,9 +150,21 @@
 #define RBL_COND_SELECT_NOTCH_BYPASS_MASK   0x00000020u
 #define RBL_COND_SELECT_LP_BYPASS_MASK      0x00000040u
 
-/* COND_COMMIT, COND_COEF_INDEX */
+/* COND_COMMIT, COND_COEF_INDEX, COND_COEF_DATA */
 #define RBL_COND_COMMIT_MASK          0x00000001u
 #define RBL_COND_COEF_INDEX_MASK      0x000000FFu
+#define RBL_COND_SECTION_HIGH_PASS    0u
+#define RBL_COND_SECTION_NOTCH        1u
+#define RBL_COND_SECTION_LOW_PASS     2u
+#define RBL_COND_COEF_A1              0u
+#define RBL_COND_COEF_A2              1u
+#define RBL_COND_COEF_D               2u
+#define RBL_COND_COEF_C1              3u
+#define RBL_COND_COEF_C2              4u
+#define RBL_COND_COEF_INDEX_OF(s, c)  (8u * (s) + (c))
+#define RBL_COND_COEF_MANTISSA_MASK   0x00000FFFu
+#define RBL_COND_COEF_SHIFT_SHIFT     16u
+#define RBL_COND_COEF_SHIFT_MASK      0x001F0000u
 
 /* Unit configuration fields */
 #define RBL_BEAT_SHIFT_MASK           0x0000000Fu
@@ -277,5 +289,46 @@
 #define RBL_RECORD_TYPE_BEAT      1u
 #define RBL_RECORD_TYPE_EVENT     2u
 #define RBL_RECORD_TYPE_SNIPPET   3u
+
+/* Word 0 of every record */
+#define RBL_RECORD_SEQUENCE_MASK      0x0000FFFFu
+#define RBL_RECORD_TYPE_SHIFT         16u
+#define RBL_RECORD_TYPE_MASK          0x00FF0000u
+
+/* Beat record, flags in word 0 and class and quality in word 2 */
+#define RBL_BEAT_FLAG_SEARCH_BACK     0x01000000u
+#define RBL_BEAT_FLAG_LATE            0x02000000u
+#define RBL_BEAT_FLAG_PACER           0x04000000u
+#define RBL_BEAT_FLAG_NO_MODEL        0x08000000u
+#define RBL_BEAT_FLAG_PAUSE           0x10000000u
+#define RBL_BEAT_FLAG_SETTLING        0x20000000u
+#define RBL_BEAT_CLASS_SHIFT          16u
+#define RBL_BEAT_CLASS_MASK           0x00070000u
+#define RBL_BEAT_QUALITY_SHIFT        20u
+#define RBL_BEAT_QUALITY_MASK         0xFFF00000u
+#define RBL_CLASS_NORMAL              0u
+#define RBL_CLASS_SUPRAVENTRICULAR    1u
+#define RBL_CLASS_VENTRICULAR         2u
+#define RBL_CLASS_FUSION              3u
+#define RBL_CLASS_UNCLASSIFIABLE      4u
+
+/* Event record, kind in word 0 */
+#define RBL_EVENT_KIND_SHIFT          24u
+#define RBL_EVENT_KIND_MASK           0xFF000000u
+
+/* Snippet record, sample j of lead l in the half (j & 1) of word RBL_SNIPPET_SAMPLE_WORD(l, j) */
+#define RBL_SNIPPET_PRE_FIDUCIAL_SHIFT    24u
+#define RBL_SNIPPET_PRE_FIDUCIAL_MASK     0xFF000000u
+#define RBL_SNIPPET_BEAT_SEQUENCE_SHIFT   16u
+#define RBL_SNIPPET_BEAT_SEQUENCE_MASK    0xFFFF0000u
+#define RBL_SNIPPET_QUALITY_MASK          0x00000FFFu
+#define RBL_SNIPPET_CLASS_SHIFT           16u
+#define RBL_SNIPPET_CLASS_MASK            0x00070000u
+#define RBL_SNIPPET_SAMPLES               256u
+#define RBL_SNIPPET_SAMPLE_WORD(l, j)     (4u + 128u * (l) + ((j) >> 1))
+#define RBL_SNIPPET_STATUS_WORD           388u
+#define RBL_SNIPPET_STATUS_INTACT_SHIFT   16u
+#define RBL_SNIPPET_STATUS_INTACT_MASK    0x01FF0000u
+#define RBL_SNIPPET_STATUS_TRUNCATED_MASK 0x80000000u
 
 #endif
