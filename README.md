@@ -63,10 +63,27 @@ memory over AXI4. Software controls it over APB4.
   accounting, APB4 registers, a 48-bit timebase, interrupts and a draining
   soft reset.
 
-The documents in `doc/` specify the block: `design.rst` (units, schedule,
-messages), `interface.rst` (ports and registers), `model_image.rst`,
-`records.rst`, one page per unit, `design_review.rst`, `test_plan.rst`,
-`formal.rst` and `known_issues.rst`.
+The documents in `doc/` specify the block. Roblin-ECG design covers the
+units, the tick schedule and the messages, and Roblin-ECG interface the ports,
+registers, resets and start-up. Model image and Records and rings give the
+memory formats, and one page per unit follows. Design review, Test plan,
+Formal proofs and Known issues complete the set. The C header
+`sw/rbl_regs.h` holds the register offsets, fields, reset values and record
+fields of the interface.
+
+## Tools
+
+The flow needs GNU Make, GCC, Python 3, Verilator with `verilator_coverage`,
+slang, Yosys, SymbiYosys and `shuf`, and uses ccache where it is installed.
+The filter design scripts and the conditioning checks import NumPy and SciPy
+(`scripts/requirements.txt`). `.ci/run` installs them into `build/venv` and
+puts its `bin` folder first on `PATH`, and you can do the same by hand.
+`make synth`, `make pnr` and `make gates` also need the OpenROAD flow for
+ASAP7, OpenSTA and Icarus Verilog.
+
+The make targets read `BUILD` (build folder, `build` by default), `JOBS`
+(parallel jobs, every core by default) and `SEED` (1 by default) where they
+use them.
 
 ## Tests
 
@@ -92,7 +109,7 @@ make lint elab test coverage formal mutants
   below 90 % of lines or branches for the whole design, or on a cover point
   with no hits. It reports every unit and every cover point, and every
   exclusion is in `dv/coverage_waivers.txt` with its reason.
-- `make formal` runs the SymbiYosys proofs of `formal/` (see `formal.rst`),
+- `make formal` runs the SymbiYosys proofs of `formal/` (see Formal proofs),
   and an undecided or timed-out proof fails.
 - `make regress` (outside CI) runs every test of the project: the CI tier
   and the lists of `dv/lists/regress/`, which hold the long statistical
@@ -118,8 +135,11 @@ make lint elab test coverage formal mutants
   slack, a missing or unparsed report, another count of either macro, or an
   unmapped memory.
 
-The filter design scripts and the conditioning checks use NumPy and SciPy,
-which `.ci/run` installs into `build/venv`.
+To run part of the tests, pass list files to the runner, which builds the
+testbenches they name and prints a result per test, for example
+`bash scripts/run_tests.sh dv/lists/regs.txt` (it reads `BUILD`, `JOBS` and
+`SEED` from the environment). `make tb TB=tb_regs` builds one testbench and
+`make sim TB=tb_regs ARGS=+test=access` runs one of its tests.
 
 ## Measured results
 
