@@ -203,7 +203,7 @@ Register map
      - ``TIME_LO``
      - RO
      - 0
-     - timebase [31:0] in ticks of 1 ms (8,192 cycles), the time base of every record. A read latches [47:32] into ``TIME_HI``
+     - timebase [31:0], counted in ticks of 1 ms (8,192 cycles). Every tick in a record is a timebase value. A read latches [47:32] into ``TIME_HI``
    * - 0x014
      - ``TIME_HI``
      - RO
@@ -527,7 +527,7 @@ in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 Start-up
 --------
 
-A typical start after ``rst_ni`` is:
+After ``rst_ni`` you start the block as follows:
 
 #. Read ``ID`` (0x52424C01) once the reset has ended.
 #. For each ring in use, write ``RING_BASE`` and ``RING_SIZE`` and then set
@@ -542,8 +542,8 @@ A typical start after ``rst_ni`` is:
 #. Write ``IRQ_ENABLE`` and then 1 to ``CTRL.RUN``.
 
 The QRS detector reports no beat during its first learning period of
-``LEARN_TICKS`` ticks. Software reads the records from ``RING_TAIL`` up to
-``RING_HEAD`` and then writes the new tail.
+``LEARN_TICKS`` ticks. You then read the records from ``RING_TAIL`` up to
+``RING_HEAD`` and write the new tail.
 
 Requests that meet
 ------------------
@@ -615,7 +615,7 @@ Requests that meet
      - the running learning period ends at the new length, or on the next learning tick when that many ticks have already passed
    * - ``LEARN_TICKS`` write and a detector tick
      - the detector samples the register in the cycle of its tick strobe, 121 cycles after the timebase takes the tick's index. A write whose access phase comes before that cycle applies to that tick, and one whose access phase is in that cycle or later applies from the next tick
-   * - ``RSYNC_WIDTH``, ``REFRACTORY``, ``PAUSE``, ``LEAD_ENABLE`` or ``RSYNC_POLARITY`` write and a detector tick
+   * - ``RSYNC_WIDTH``, ``REFRACTORY``, ``PAUSE``, ``LEAD_ENABLE``, ``RSYNC_POLARITY`` or ``JOIN_QUIET`` write and a detector tick
      - as for ``LEARN_TICKS``, the detector samples the register in the cycle of its tick strobe
    * - ``PACER_WIDTH`` write of a shortest width above the longest
      - accepted as written, and no pulse passes the width test
@@ -623,8 +623,6 @@ Requests that meet
      - the open mark keeps the values that the pacer detector took in the sample of its first hit, for every lead, and becomes final exactly at its onset plus the held longest width plus 4 samples. The write takes effect in the first 16 kHz sample after the mark closes, so the next mark opens with it
    * - ``PACER_CTRL.ENABLE`` cleared while a mark is open, also in its decision sample
      - the mark is dropped without an event, a count or a window
-   * - ``JOIN_QUIET`` write and a detector tick
-     - as for ``LEARN_TICKS``, the detector samples the register in the cycle of its tick strobe
    * - a late fiducial, a restore request or a join and the soft reset's clear in one cycle
      - the clear wins, and ``RSYNC_LATE``, ``LEAD_RESTORES`` and ``LEAD_JOINED`` read zero
    * - read of ``RSYNC_LATE``, ``LEAD_RESTORES`` or ``LEAD_JOINED`` and a change of its value
@@ -652,11 +650,11 @@ cleared values.
    * - After a soft reset
      - Registers
    * - kept
-     - every RW register, ``IRQ_STATUS``, the timebase (``TIME_LO``, ``TIME_HI``), ``SNIPPET_TRUNCATED``, ``RING_HEAD``, ``RING_DROPS`` (with the records that the soft reset drops added), ``RING_FAILED``, ``RING_ERROR``, ``STATUS`` bit 1 and the active model with its ``MODEL_STATUS`` fields
+     - every RW register, ``IRQ_STATUS``, the timebase (``TIME_LO``, ``TIME_HI``), ``SNIPPET_TRUNCATED``, ``RING_HEAD``, ``RING_DROPS`` (with the records that the soft reset drops added), ``RING_FAILED``, ``RING_ERROR``, ``STATUS`` bits 1, 4 and 5, and ``MODEL_STATUS`` bits 2 and 3 and the active version of the model, which stays active
    * - cleared
-     - ``BEAT_COUNT``, ``SLOT_OVERFLOW``, ``SEARCH_BACK``, ``SEARCH_BACK_DROP``, ``QUALITY``, ``LEAD_RESTORES``, ``RSYNC_LATE``, ``LEAD_JOINED``, ``PACER_COUNT``, ``HEART_RATE``, ``EVENT_DROPS``, ``MODEL_PENDING`` and ``MODEL_STATUS`` bits 0 and 1
-   * - changed
-     - ``MODEL_STATUS`` reason 12 if a load was running
+     - ``BEAT_COUNT``, ``SLOT_OVERFLOW``, ``SEARCH_BACK``, ``SEARCH_BACK_DROP``, ``QUALITY``, ``LEAD_RESTORES``, ``RSYNC_LATE``, ``LEAD_JOINED``, ``PACER_COUNT``, ``HEART_RATE``, ``EVENT_DROPS``, ``MODEL_PENDING``, ``STATUS`` bits 2 and 3, and ``MODEL_STATUS`` bits 0 and 1
+   * - set
+     - ``MODEL_STATUS`` reason 12 if a load was running, which is otherwise kept
 
 A lead that is usable after the soft reset is not restored, because the clear
 also empties the decimator and the conditioning states, which start again
