@@ -8,7 +8,8 @@ of ``RING_SIZE`` fixed-size records starting at ``RING_BASE``. The block owns
 equals tail. It has room for a new record when ``RING_SIZE`` is at least 2
 and the slot after the last slot given to a record, published or not, modulo
 the size, differs from the tail. With no record in flight that slot is the
-head plus one, so one record slot always stays unused.
+head plus one, so one record slot always stays unused. Every tick in a record
+is a value of the 48-bit timebase that ``TIME_LO`` and ``TIME_HI`` show.
 
 Writing
 -------
@@ -23,14 +24,18 @@ Sequence numbers restart at 0 when the ring is enabled. A soft reset keeps
 them, together with the head and the ring counters.
 
 A record is written as INCR bursts of at most 16 words with every strobe set,
-and no burst crosses a 4 KB boundary. A soft reset drops every record that is
-not yet complete, counts it in ``RING_DROPS`` and gives its slot out again.
-Such a record may have written part of its slot before the soft reset, and
-its W beats sent during the drain carry no strobes. The slot lies beyond the
-head and is written again by the next record. Up to ``WRITE_BURSTS`` bursts are
+and no burst crosses a 4 KB boundary. Up to ``WRITE_BURSTS`` bursts are
 outstanding. Once every burst of a record has a response, and every earlier
 record of the ring has been published, the head moves past the record and
 the record's interrupt is raised.
+
+A record whose every burst address was issued before a soft reset started is
+completed and published as usual. The soft reset drops every other record
+that is queued or arrives before the clear, counts it in ``RING_DROPS`` and
+gives its slot out again. Such a record may have written part of its slot
+before the soft reset, and its W beats sent during the drain carry no
+strobes. The slot lies beyond the head and is written again by the next
+record.
 
 A burst with a response other than OKAY marks its record failed. A failed
 record still takes its slot and the head still moves past it. When its last
@@ -44,8 +49,7 @@ are written while there is room and dropped after that.
 Beat record
 -----------
 
-Nine words. Every tick in a record is a value of the 48-bit timebase that
-``TIME_LO`` and ``TIME_HI`` show. Every bit not listed is zero.
+Nine words. Every bit not listed is zero.
 
 .. list-table::
    :header-rows: 1
