@@ -583,8 +583,6 @@ Requests that meet
      - accepted. A record whose address is issued after the write goes to its slot under the new ``RING_BASE``, and the head steps with the new ``RING_SIZE``. No register shows when the last admitted record is done, so write them only after ``RING_HEAD`` has stopped moving
    * - ``RING_TAIL`` write of a value not below ``RING_SIZE``
      - refused with ``pslverr``
-   * - ``WRITE_BURSTS`` lowered below the number of write bursts awaiting a response
-     - no burst is cut. No new address is issued until fewer bursts than the new value await a response
    * - ``RING_CTRL.ENABLE`` set from 0 to 1
      - head and tail become 0
    * - ``CTRL`` write while a soft reset runs
@@ -597,6 +595,8 @@ Requests that meet
      - the clear pulse restarts the count, so a record counted up to and including the access-phase cycle is cleared and one in the cycle after it or later is counted
    * - ``RING_ERROR`` clear and the latch of a failed index in one cycle
      - the new index is kept and bit 31 stays 1. A head held before a failed record moves on in the cycle after the clear pulse and latches that record
+   * - ``WRITE_BURSTS`` lowered below the number of write bursts awaiting a response
+     - no burst is cut. No new address is issued until fewer bursts than the new value await a response
    * - ``SNIPPET_REQUEST`` write and a beat record in the cycle the request pulse leaves the register block
      - the request takes that beat record
    * - ``SNIPPET_POLICY`` or ``PRE_FIDUCIAL`` write and a beat record
