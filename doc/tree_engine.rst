@@ -166,9 +166,9 @@ Retire order
 Slots are kept in an age queue in allocation order. Only the oldest slot can
 retire. It retires when every one of its trees is done, so verdicts leave in
 allocation (fiducial) order even when a younger beat finishes first. The
-verdict frees the slot in the engine. The retire pipeline has three stages
-(capture and saturate, argmax, margin), accepts one slot per cycle and drives
-``verdict_valid_o`` from a register.
+verdict frees the slot in the engine. The retire pipeline has two register
+stages (capture, saturation and argmax in the retire cycle, then the margin),
+accepts one slot per cycle and drives ``verdict_valid_o`` from a register.
 
 No model
 ^^^^^^^^
@@ -202,12 +202,10 @@ input:
    * - X+1
      - the last node word is evaluated and the last leaf is added
    * - X+2
-     - the slot is the oldest and all its trees are done, scores are captured and saturated
+     - the slot is the oldest and all its trees are done, scores are captured and saturated and the argmax register is loaded
    * - X+3
-     - argmax
-   * - X+4
      - margin, verdict register loaded
-   * - X+5
+   * - X+4
      - ``verdict_valid_o``
 
 Every cycle from L+1 issues a read of this beat or an older beat unless no such
@@ -219,7 +217,8 @@ flight. That tree has at most 6 nodes left after its first read at that point,
 so there are at most 6 idle cycles and X is at most L + W + 6. Each older beat
 that retires ahead of this one in the same cycles delays it by one cycle in
 the retire pipeline. Two older beats at most are in flight, so the verdict is
-valid by L + W + 6 + 5 + 2 = L + W + 13.
+valid by L + W + 6 + 4 + 2 = L + W + 12, one cycle inside the bound of 13
+that this page, the formal page and the loader's budget use.
 
 For any model that the loader accepts, W is at most max(P) + F on each lane
 (see the verdict budget in the model image page) in the case with three beats
@@ -239,8 +238,10 @@ Clear
 -----
 
 ``clear_i`` frees every slot, empties the age queue and the retire pipeline
-and drops the verdicts of the beats in flight. It has the same effect as
-``rst_ni``. The first allocation after it is taken normally.
+and drops the verdicts of the beats in flight. It has the effect of ``rst_ni``
+on every control register. The verdict data register keeps its last value
+while ``verdict_valid_o`` is low, and is not read then. The first allocation
+after the clear is taken normally.
 
 Assertions
 ----------
