@@ -64,6 +64,8 @@ Missed targets and weaknesses
      - A returning lead's filter sections are restored to the steady state of one input sample, which is exact only for a constant input. A restore on an R apex leaves about -0.71 mV 20 ticks later at the 0.5 Hz high-pass (a double-precision figure from the conditioning page, not measured), and mains returns through the notch with its 64-tick time constant. The join rule waits this out.
    * - Join fallback after a noisy return
      - A lead that never stays quiet joins at the first tick allowed once its use count reaches 4,095. With levels learned from noise, the detector's "no complex in progress" test rarely holds, so in ``qrs_join_timeout`` the lead joins 6,159 ticks after its return, 2,065 after the count reached 4,095. The 3.8 s on the detector page is therefore a lower bound.
+   * - Search-back age and the tracker's history
+     - The QRS detector drops a search-back candidate only when it is more than 3,967 ticks old (the detector page, search-back), while the beat tracker reads samples back to :math:`F_t - 10 - P - 31`. A candidate kept between 3,927 and 3,967 ticks would read history words that newer ticks have already overwritten. This was found by reading the two pages and the tracker's RTL. Whether the detector can keep a candidate that long, given its deadline of at most P + 24 ticks after the anchor, was not checked, and no test reaches it.
    * - Coverage of two units
      - ``make coverage`` passes for the whole design (98 % of lines and 96 % of branches in the last full run), but the lifting engine and the beat tracker are each at 88 % of branches. Their uncovered branches are mostly the case items of functions called from continuous assignments (``offset_of`` in the lifting engine, ``detail_delay`` in the beat tracker and the feature selector), whose results the tests use at every level, because Verilator 5.052 does not count those calls. A ten-line module whose function of a two-bit select is called from a continuous assignment and from an ``always_comb`` block, with the select stepping through all four values, showed every case item of the function with a count of zero. No test or exclusion closes them yet, and the per-unit figures cannot show which of those items the tests reach. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
