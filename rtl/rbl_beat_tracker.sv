@@ -162,14 +162,16 @@ module rbl_beat_tracker
 
   // Finality delay of a detail level
   function automatic logic [6:0] detail_delay(level_t level);
+    logic [6:0] delay;
     unique case (level)
-      3'd1: return 7'(DetailDelay[1]);
-      3'd2: return 7'(DetailDelay[2]);
-      3'd3: return 7'(DetailDelay[3]);
-      3'd4: return 7'(DetailDelay[4]);
-      3'd5: return 7'(DetailDelay[5]);
-      default: return '0;
+      3'd1: delay = 7'(DetailDelay[1]);
+      3'd2: delay = 7'(DetailDelay[2]);
+      3'd3: delay = 7'(DetailDelay[3]);
+      3'd4: delay = 7'(DetailDelay[4]);
+      3'd5: delay = 7'(DetailDelay[5]);
+      default: delay = '0;
     endcase
+    return delay;
   endfunction
 
   // Trailing zeros of the five low position bits

@@ -51,14 +51,16 @@ module rbl_feature_select
 
   // Finality delay of a detail level
   function automatic position_t detail_delay(level_t detail_level);
+    position_t delay;
     unique case (detail_level)
-      3'd1: return position_t'(DetailDelay[1]);
-      3'd2: return position_t'(DetailDelay[2]);
-      3'd3: return position_t'(DetailDelay[3]);
-      3'd4: return position_t'(DetailDelay[4]);
-      3'd5: return position_t'(DetailDelay[5]);
-      default: return '0;
+      3'd1: delay = position_t'(DetailDelay[1]);
+      3'd2: delay = position_t'(DetailDelay[2]);
+      3'd3: delay = position_t'(DetailDelay[3]);
+      3'd4: delay = position_t'(DetailDelay[4]);
+      3'd5: delay = position_t'(DetailDelay[5]);
+      default: delay = '0;
     endcase
+    return delay;
   endfunction
 
   // Reserved descriptor bits carry nothing

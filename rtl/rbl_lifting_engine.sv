@@ -120,15 +120,17 @@ module rbl_lifting_engine
   function automatic offset_t offset_of(step_e step, logic [LevelWidth-1:0] level);
     offset_t half;
     offset_t full;
+    offset_t offset;
     half = offset_t'(1) << (level - 1'b1);
     full = offset_t'(1) << level;
     unique case (step)
-      StepReadApprox, StepWriteApprox: return (full << 1) - offset_t'(2);
-      StepReadOdd, StepWriteDetail: return full + half - offset_t'(2);
-      StepReadRight: return full - offset_t'(2);
-      StepReadLeft: return (full << 1) - offset_t'(2) + half;
-      default: return '0;
+      StepReadApprox, StepWriteApprox: offset = (full << 1) - offset_t'(2);
+      StepReadOdd, StepWriteDetail: offset = full + half - offset_t'(2);
+      StepReadRight: offset = full - offset_t'(2);
+      StepReadLeft: offset = (full << 1) - offset_t'(2) + half;
+      default: offset = '0;
     endcase
+    return offset;
   endfunction
 
   // The conditioned samples stay on the tick bus for the detector only
