@@ -81,9 +81,11 @@ module rbl_beat_slots
 
   // Clamp a register value into a range
   function automatic logic [11:0] clamp(logic [11:0] value, logic [11:0] low, logic [11:0] high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
+    logic [11:0] clamped;
+    clamped = value;
+    if (value > high) clamped = high;
+    if (value < low) clamped = low;
+    return clamped;
   endfunction
 
   // Ticks from window start to the work tick, saturated

@@ -77,9 +77,11 @@ module rbl_beat_walk
 
   // Saturate a signed coefficient to a feature
   function automatic feature_t saturate(coef_t value);
-    if (value > coef_t'(32767)) return feature_t'(32767);
-    if (value < coef_t'(-32768)) return feature_t'(-32768);
-    return feature_t'(value);
+    feature_t saturated;
+    saturated = feature_t'(value);
+    if (value > coef_t'(32767)) saturated = feature_t'(32767);
+    if (value < coef_t'(-32768)) saturated = feature_t'(-32768);
+    return saturated;
   endfunction
 
   // Walk the descriptors, one entry per cycle
