@@ -390,12 +390,14 @@ thousands of ticks in a few seconds.
      - ``clear_i``, and later ``rst_ni``, in the middle of a tick's work with two beats in flight, each followed by a fiducial in the first cycle after it
    * - ``tracker_random``
      - a long random mix of the above, with one ``clear_i`` in the middle of a tick's work
+   * - ``tracker_full_scale``
+     - full-scale samples alternating every tick, with the phase turned every 64 ticks, so level-1 coefficients pass both 16-bit limits
 
 Results
 ^^^^^^^
 
 Run with ``BUILD=build_beat bash scripts/run_tests.sh dv/lists/beat_tracker.txt``
-(seed 1, random initial state, assertions on). All eight tests pass, and
+(seed 1, random initial state, assertions on). All nine tests pass, and
 they also pass with seeds 2 to 10. Every post was compared with the model in
 value, slot, index, order and tick.
 
@@ -447,9 +449,16 @@ value, slot, index, order and tick.
      - 1,536
      - 39
      - 907
+   * - ``tracker_full_scale``
+     - 6
+     - 384
+     - 6
+     - 516
 
-Between 7% and 11% of the posts sit at a saturation limit, so the 16-bit
-limits of coefficients and band energies are exercised. The slot overflow
-counter stayed at zero in every run. A generic Yosys synthesis of the
+In the first eight tests between 7% and 11% of the posts sit at a
+saturation limit, so the 16-bit limits of coefficients and band energies are
+exercised. In ``tracker_full_scale`` 77 of the 384 posts do, and the test
+fails unless at least one coefficient feature is posted at each limit. The
+slot overflow counter stayed at zero in every run. A generic Yosys synthesis of the
 tracker alone gives 30,248 cells, 4,092 of them flops. About half of the
 flops are the 45 band-energy accumulators of 44 bits.

@@ -128,6 +128,8 @@ package beat_model_pkg;
     int rest_checks;
     int posts_checked;
     int saturated_posts;
+    int low_limit_coefs;
+    int high_limit_coefs;
     int records;
     int allocations;
     int max_work_cycles;
@@ -140,6 +142,8 @@ package beat_model_pkg;
       rest_checks = 0;
       posts_checked = 0;
       saturated_posts = 0;
+      low_limit_coefs = 0;
+      high_limit_coefs = 0;
       records = 0;
       allocations = 0;
       max_work_cycles = 0;
@@ -390,6 +394,15 @@ package beat_model_pkg;
           end
           for (int offset = half + 1; offset <= 2 * half; offset++) begin
             sample[lead][center+offset] -= longint'(height) / 4;
+          end
+        end
+      end
+      if (test == "full_scale") begin
+        // Alternate full scale every tick and turn the phase every 64 ticks, so level-1 details
+        // run past both feature limits
+        for (int lead = 0; lead < 3; lead++) begin
+          foreach (sample[lead][index]) begin
+            sample[lead][index] = ((index + (index + 21 * lead) / 64) % 2 == 0) ? 32767 : -32768;
           end
         end
       end
@@ -813,6 +826,12 @@ package beat_model_pkg;
             item.value = feature_t'(value);
             expected.push_back(item);
             if (value == 32767 || value == -32768) saturated_posts++;
+
+            // Count coefficient features at each limit
+            if (descriptors[beat.bank][entry].kind inside {FeatureDetail, FeatureApprox}) begin
+              if (value == -32768) low_limit_coefs++;
+              if (value == 32767) high_limit_coefs++;
+            end
           end
         end
       end
@@ -954,6 +973,13 @@ package beat_model_pkg;
       if (overflow_count != '0) fail($sformatf("slot overflow count %0d", overflow_count));
       if (test == "rr240" && !three_with_pending) begin
         fail("never three beats in flight with post-RR pending");
+      end
+      if (test == "full_scale" && (low_limit_coefs == 0 || high_limit_coefs == 0)) begin
+        fail($sformatf(
+             "coefficient features at the limits: %0d low, %0d high, expected both",
+             low_limit_coefs,
+             high_limit_coefs
+             ));
       end
       if (posts_checked == 0) fail("no post was checked");
       if (rest_checks == 0) fail("outputs were never checked after a reset");

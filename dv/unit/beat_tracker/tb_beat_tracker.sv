@@ -303,8 +303,10 @@ module tb_beat_tracker;
       $display("ERROR tick work over %0d cycles", WorkLimit);
       errors++;
     end
-    $display("%0d posts (%0d at a saturation limit), %0d records, %0d errors", model.posts_checked,
-             model.saturated_posts, model.records, errors);
+    $display(
+        "%0d posts (%0d at a saturation limit, coefficients %0d low and %0d high), %0d records, %0d errors",
+        model.posts_checked, model.saturated_posts, model.low_limit_coefs, model.high_limit_coefs,
+        model.records, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
