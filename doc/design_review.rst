@@ -20,7 +20,10 @@ rule and the late-beat counter (rows 46 to 53), which build the fix of row 39.
 The pacer detector's rail rule and its later decision of a mark were reviewed
 the same way before their RTL (rows 54 to 58), and so was pacer pulse excision
 in the decimator (rows 59 to 69). A code review of the RTL as built found the
-learning restart and the pacer setting cases (rows 70 and 71).
+learning restart and the pacer setting cases (rows 70 and 71). Two register
+cases that lost or misplaced data, a model load written during a soft reset
+and a ring moved while its records were still in flight, were fixed by a
+change that was reviewed before its RTL (rows 72 to 78).
 Every case below held for the plan, and each
 row gives its fix or the reason for none. The last column names the test or
 run that covers the case, as registered in ``dv/lists``. A test marked
@@ -391,3 +394,38 @@ not exist yet says so, and the known-issues page lists it.
      - low
      - The pacer detector takes ``PACER_SLOPE``, both fields of ``PACER_WIDTH`` and ``PACER_BLANK`` in the sample where a mark opens and holds them until the mark closes, for every lead. A write while a mark is open takes effect in the first sample after it closes. Assertions check that the held settings do not change while a mark is open.
      - ``pacer_width_onset`` (unit, ``make test``)
+   * - 72
+     - A ``MODEL_LOAD`` write of 1 during a soft reset completes without ``pslverr``, but the loader never starts, so software that waits for the load interrupt waits for good.
+     - high
+     - The write is refused with ``pslverr`` while ``STATUS`` bit 0 reads 1 in the access phase. A write of 0 is not refused.
+     - ``regs_load_soft_reset`` (unit, ``make test``)
+   * - 73
+     - A ``RING_BASE`` or ``RING_SIZE`` write after ``ENABLE`` is cleared, with records still queued or on the bus, sends later bursts of those records to slots of the new ring and steps the head with the new size, and no register shows when the last record is done.
+     - high
+     - ``RING_CTRL.BUSY`` reads 1 while the ring has an admitted record whose head step has not happened, and base and size writes are refused while ``ENABLE`` or ``BUSY`` reads 1. The interface page gives the procedure to move a ring.
+     - ``regs_ring_busy`` and ``record_writer_busy`` (unit, ``make test``)
+   * - 74
+     - If ``BUSY`` covered only records in flight, a failed last record would latch ``RING_ERROR`` and let ``BUSY`` fall while a failure behind it still holds the head. A new size and enable then take the old record's head step on the new ring.
+     - high
+     - ``BUSY`` also reads 1 while ``RING_ERROR`` holds a failure, so the base, size and head cannot change before software clears it.
+     - ``record_writer_busy_error`` (unit, ``make test``)
+   * - 75
+     - A soft reset drain that waited for ``BUSY`` would hang on a head held by a failure, and a response counted after the clear would wrap the count and hold ``BUSY`` for good.
+     - high
+     - The drain ends when the bus is quiet, the clear sets the count to 0, and ``RING_ERROR`` survives the soft reset as before. Assertions check the count for underflow and for 0 after the clear.
+     - ``record_writer_busy_drain`` (unit, ``make test``)
+   * - 76
+     - The cycles at which ``BUSY`` rises and falls, and the first cycle in which a ``MODEL_LOAD`` write is accepted after a soft reset, had two readings, so a poll could pass one cycle early or a load could be swallowed by the loader's clear.
+     - medium
+     - ``BUSY`` reads 1 from the cycle after an admission, which includes a record that arrives in the access phase of the disabling write, and 0 from the first cycle in which ``RING_HEAD`` is final and ``RING_ERROR`` reads clear. ``STATUS`` bit 0 and the loader's clear come from the same flop, so a write in the first cycle in which the bit reads 0 starts a load.
+     - ``record_writer_busy`` (rise and fall cycles), ``regs_ring_busy`` (writes in the last busy cycle and the first idle one), ``regs_load_soft_reset`` (a load pulse for a write in the first cycle after the clear)
+   * - 77
+     - Ring register writes during a soft reset were not defined.
+     - medium
+     - The soft reset keeps every ring register, so writes during it follow the rules that apply at other times.
+     - ``regs_load_soft_reset`` (ring base, tail and enable writes during a soft reset)
+   * - 78
+     - A ring enabled again while records of the earlier enable are in flight resets head and tail, so those records are never published and the old ring's unread records are lost to software.
+     - low
+     - The enable is still accepted. ``BUSY`` stays 1 until those records are written or discarded, and the procedure tells you to wait for ``BUSY`` and to read the old ring up to its final head before you enable it again.
+     - ``record_writer_busy`` (an enable with records of the earlier enable on the bus), ``record_writer_enable``

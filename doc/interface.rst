@@ -329,7 +329,7 @@ Register map
      - ``MODEL_LOAD``
      - WO
      - 0
-     - [0] write 1 to start a load
+     - [0] write 1 to start a load, refused while a load or a soft reset runs
    * - 0x0C8
      - ``MODEL_STATUS``
      - RO
@@ -344,17 +344,17 @@ Register map
      - ``RING_CTRL``
      - RW
      - 0
-     - [0] ``ENABLE`` of ring r (0 beats, 1 events, 2 snippets)
+     - [0] ``ENABLE`` of ring r (0 beats, 1 events, 2 snippets), [1] ``BUSY`` (read-only), records of the ring still to be written or published, or a failure held in ``RING_ERROR``
    * - 0x104 + 0x20 r
      - ``RING_BASE``
      - RW
      - 0
-     - [31:2] byte address, writable only while the ring is disabled
+     - [31:2] byte address, refused while ``ENABLE`` or ``BUSY`` reads 1
    * - 0x108 + 0x20 r
      - ``RING_SIZE``
      - RW
      - 0
-     - [15:0] slots in records, writable only while the ring is disabled. The ring holds at most ``RING_SIZE`` minus 1 records, so a size below 2 drops every record
+     - [15:0] slots in records, refused while ``ENABLE`` or ``BUSY`` reads 1. The ring holds at most ``RING_SIZE`` minus 1 records, so a size below 2 drops every record
    * - 0x10C + 0x20 r
      - ``RING_HEAD``
      - RO
@@ -516,20 +516,20 @@ Requests that meet
      - the pending bank is cleared and the load starts
    * - load pulse of ``MODEL_LOAD`` and a swap due in one cycle (a beat allocation with a bank pending)
      - the swap is made and the pending model becomes active (interrupt 7), and the load targets the bank that the swap has just made inactive
-   * - ``MODEL_LOAD`` write while a soft reset runs
-     - completed without ``pslverr``, but no load starts and no status or interrupt follows, so you must wait for interrupt 10 before you start a load
+   * - ``MODEL_LOAD`` write of 1 while a soft reset runs (``STATUS`` bit 0 reads 1 in the access phase)
+     - refused with ``pslverr``. A write whose access phase is in the first cycle in which ``STATUS`` bit 0 reads 0 is accepted, and its load runs to its normal end with its status and interrupt
    * - ``MODEL_LOAD`` while a load is running
      - refused with ``pslverr``
    * - ``RING_TAIL`` write and a head update in one cycle
      - order is free, both take effect, and the room check of the next record sees both
-   * - ``RING_BASE`` or ``RING_SIZE`` write while the ring is enabled
-     - refused with ``pslverr``
-   * - ``RING_BASE`` or ``RING_SIZE`` write after ``RING_CTRL.ENABLE`` is cleared, while records admitted earlier are still queued or written
-     - accepted. A record whose address is issued after the write goes to its slot under the new ``RING_BASE``, and the head steps with the new ``RING_SIZE``. No register shows when the last admitted record is done, so write them only after ``RING_HEAD`` has stopped moving
+   * - ``RING_BASE`` or ``RING_SIZE`` write while ``ENABLE`` or ``BUSY`` of the ring reads 1 in the access phase
+     - refused with ``pslverr``, so the base and size never change under an admitted record. A write whose access phase is in the first cycle in which ``BUSY`` reads 0 is accepted
+   * - ``RING_TAIL`` write while ``ENABLE`` reads 0 and ``BUSY`` reads 1
+     - accepted, as at other times
    * - ``RING_TAIL`` write of a value not below ``RING_SIZE``
      - refused with ``pslverr``
-   * - ``RING_CTRL.ENABLE`` set from 0 to 1
-     - head and tail become 0
+   * - ``RING_CTRL.ENABLE`` set from 0 to 1, also while ``BUSY`` reads 1
+     - accepted. Head and tail become 0. Records admitted under the earlier enable are handled as the record writer page describes: those already being written are finished in their slots of the unchanged ring, those still queued are discarded, and none of them is published. ``BUSY`` stays 1 until the last of them is written or discarded, and while ``RING_ERROR`` holds a failure
    * - ``CTRL`` write while a soft reset runs
      - ``RUN`` takes the new value, ``SOFT_RESET`` is unaffected, no ``pslverr``
    * - ``COND_COMMIT`` write of 0 or ``MODEL_LOAD`` write of 0
@@ -569,6 +569,41 @@ Requests that meet
    * - read of ``RSYNC_LATE``, ``LEAD_RESTORES`` or ``LEAD_JOINED`` and a change of its value
      - ``prdata`` is the unit's value in the access-phase cycle. A change made at the clock edge that ends the access phase is not seen, and a read whose access phase comes in the cycle after that edge returns the new value
 
+Ring busy and moving a ring
+---------------------------
+
+``RING_CTRL.BUSY`` reads 1 while the ring has an admitted record whose head
+step (or ``RING_ERROR`` latch) has not happened yet, and while ``RING_ERROR``
+holds a failure. A record is admitted in the cycle it arrives, under the
+rules of the record writer page, and ``BUSY`` reads 1 from the next cycle. A
+``RING_CTRL`` write that clears ``ENABLE`` in access phase ``t`` still admits
+a record that arrives in cycle ``t``, so a read whose access phase is at
+``t + 1`` or later sees ``BUSY`` for every admitted record. When the response
+that completes the last record is taken in cycle ``b``, ``RING_HEAD`` reads
+its final value from ``b + 2`` and ``BUSY`` reads 0 from the same cycle. A
+record of an earlier enable is never published, so ``BUSY`` reads 0 from
+``b + 1`` when it is the last one, or from the cycle after it is discarded. A
+write of ``RING_ERROR`` with bit 31 set whose access phase is in cycle ``k``
+makes ``RING_ERROR`` read clear from ``k + 2``, and ``BUSY`` reads 0 from
+that cycle when no record is behind it. ``BUSY`` never reads 0 while
+``RING_HEAD`` can still move or ``RING_ERROR`` is set. Writes to bit 1 are
+ignored, and ``BUSY`` does not depend on ``ENABLE``.
+
+To move or resize a ring:
+
+1. Write ``RING_CTRL`` with ``ENABLE`` clear.
+2. Read ``RING_CTRL`` until ``BUSY`` reads 0. If ``RING_ERROR`` bit 31 reads
+   1 meanwhile, read the index and write ``RING_ERROR`` with bit 31 set, as
+   often as it is set again.
+3. Read the records of the old ring up to the final ``RING_HEAD``, because
+   head and tail become 0 when the ring is enabled again.
+4. Write ``RING_BASE`` and ``RING_SIZE``.
+5. Write ``RING_CTRL`` with ``ENABLE`` set.
+
+A ``RING_CTRL`` write that sets ``ENABLE`` is accepted without waiting for
+``BUSY``, so step 2 and step 3 also apply when you enable a ring again at its
+old place, to avoid losing the records still in flight.
+
 Soft reset
 ----------
 
@@ -578,7 +613,12 @@ write up to and including the single cycle in which the units are cleared,
 and interrupt 10 is set in the cycle after that. The same write also sets
 ``RUN`` from bit 0, so write 0x3 to keep the filters running. Every register
 can be accessed while the soft reset runs, and the first access after it
-needs nothing special. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
+needs nothing special. Ring register writes follow the same rules during a
+soft reset as at other times, and the soft reset keeps their values. The
+drain waits only for the bus to go quiet, never for ``BUSY`` or a
+``RING_ERROR`` write. The clear empties the record writer, so ``BUSY`` reads 0
+from the cycle after the clear unless ``RING_ERROR`` holds a failure, which
+the soft reset keeps. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
 ``LEAD_JOINED`` read zero from the cycle after the units are cleared, and
 ``JOIN_QUIET`` keeps its value like every other writable register. A lead
 that is usable after the soft reset is not restored, because the clear also

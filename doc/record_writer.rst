@@ -53,6 +53,9 @@ Ports
    * - ``ring_head_o``, ``ring_drops_o``, ``ring_failed_o``, ``ring_error_valid_o``, ``ring_error_index_o``
      - out
      - ring status read through ``RING_HEAD``, ``RING_DROPS``, ``RING_FAILED`` and ``RING_ERROR``
+   * - ``ring_busy_o``
+     - out
+     - per ring, from a flop, read through ``RING_CTRL.BUSY``
    * - ``ring_record_o``, ``ring_drop_o``, ``ring_error_o``
      - out
      - single-cycle pulses for interrupts 0 to 2, 3 and 4
@@ -175,6 +178,55 @@ fewer than that number. A snippet starts with its first address. If many
 records fail while the head is held, the ring's records wait in its FIFO and
 further arrivals are dropped for a full FIFO.
 
+Ring busy
+---------
+
+Each ring state keeps a count of its admitted records that are neither
+complete nor discarded. An admission adds one, and a completion (of either
+enable) or a discard subtracts one, so the count covers records in the FIFO,
+a held snippet and records awaiting responses. ``ring_busy_o`` is a flop that
+holds, from the cycle after each edge, whether any of these holds:
+
+- the count is not zero,
+- the head differs from the next slot to complete, so a complete record
+  still waits for its head step (also when the head is held before a failed
+  record), or
+- ``RING_ERROR`` holds a failure.
+
+The flop takes the next values of the count, the pointers and the error
+register, so it always equals this function of the registers it follows and
+adds no logic to the register read path. With the timing of the Publication
+section this gives the following cycles, for an admission in cycle ``a``, a
+completing response in cycle ``b`` and a clear pulse in cycle ``k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``ring_busy_o``
+   * - a record admitted in cycle ``a``
+     - 1 from ``a + 1``
+   * - the response completing the last record, OKAY, in cycle ``b``
+     - 0 from ``b + 2``, the first cycle in which ``RING_HEAD`` shows the final index
+   * - the same response with an error and ``RING_ERROR`` empty
+     - stays 1, because the record's index is latched in ``RING_ERROR`` in the cycle ``RING_HEAD`` moves
+   * - ``error_clear_i`` in cycle ``k`` with no failed record held at the head
+     - 0 from ``k + 1``, the first cycle in which ``RING_ERROR`` reads clear
+   * - the response completing the last record of an earlier enable in cycle ``b``
+     - 0 from ``b + 1``
+   * - the discard of the last record of an earlier enable in cycle ``b``
+     - 0 from ``b + 1``
+   * - ``clear_i`` in cycle ``k``
+     - 0 from ``k + 1`` unless ``RING_ERROR`` holds a failure
+
+The drain never waits for ``ring_busy_o``. Because no response is
+outstanding when ``clear_i`` comes, the clear sets the count to 0, and every
+record it drops is counted in ``RING_DROPS`` as below. The head has then
+reached the last completed record unless it is held before a failed record,
+which needs ``RING_ERROR`` to be occupied. Assertions check that the count
+never goes below zero or above its bound and is 0 after a clear, and that
+the flop matches its function.
+
 Drain and soft reset
 --------------------
 
@@ -215,9 +267,14 @@ A snippet admitted before the enable whose first address has not been
 issued is discarded when that address would be issued. Its words are then
 taken from the snippet FIFO as they arrive without being written, and it
 counts in ``RING_DROPS`` once. Records already being written are finished on
-the bus, but their responses no longer move the head. Clearing
-``RING_CTRL.ENABLE`` only stops admission. Records admitted earlier are still
-written and published.
+the bus, in their slots under the unchanged ``RING_BASE``, but their
+responses no longer move the head. These records keep ``ring_busy_o`` high
+until each has completed or been discarded. A complete record still waiting
+for its head step, and failed records waiting at the head, are forgotten by
+the enable without being published, and ``RING_ERROR`` keeps its value.
+Clearing ``RING_CTRL.ENABLE`` only stops admission. Records admitted earlier
+are still written and published under the rules of the Publication section,
+and ``RING_BASE`` and ``RING_SIZE`` cannot change until ``ring_busy_o`` falls.
 
 Snippet reader
 --------------

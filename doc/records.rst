@@ -34,7 +34,10 @@ the head reaches it and ``RING_ERROR`` is empty, the record's index is
 latched there. If ``RING_ERROR`` already holds an index, the
 head stops before the failed record until software clears ``RING_ERROR``, so
 the index of every failed record can be read. Records that arrive meanwhile
-are written while there is room and dropped after that.
+are written while there is room and dropped after that. Records admitted
+before the ring is disabled are written and published by the same rules,
+and a record that arrives while the ring is disabled is dropped and counted
+in ``RING_DROPS`` whether the ring has room or not.
 
 Beat record
 -----------

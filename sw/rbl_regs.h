@@ -201,6 +201,9 @@
 
 /* Ring fields */
 #define RBL_RING_CTRL_ENABLE_MASK     0x00000001u
+/* Wait for BUSY to read 0, clearing RING_ERROR, before a base or size write
+   or a new enable */
+#define RBL_RING_CTRL_BUSY_MASK       0x00000002u
 #define RBL_RING_BASE_MASK            0xFFFFFFFCu
 #define RBL_RING_INDEX_MASK           0x0000FFFFu
 #define RBL_RING_ERROR_VALID_SHIFT    31u
