@@ -114,6 +114,7 @@ module rbl_record_writer_formal
       .ring_failed_o       (),
       .ring_error_valid_o  (),
       .ring_error_index_o  (),
+      .ring_busy_o         (),
       .ring_record_o       (ring_record),
       .ring_drop_o         (),
       .ring_error_o        (),

@@ -494,6 +494,7 @@ package rbl_pkg;
     logic [NumRings-1:0][31:0] ring_failed;
     logic [NumRings-1:0] ring_error_valid;
     logic [NumRings-1:0][RingIndexWidth-1:0] ring_error_index;
+    logic [NumRings-1:0] ring_busy;
     logic [IrqWidth-1:0] irq_event;
     logic [31:0] pacer_count;
     logic [15:0] heart_rate;

@@ -36,6 +36,7 @@ module rbl_record_writer
     output logic     [NumRings-1:0][              31:0] ring_failed_o,
     output logic     [NumRings-1:0]                     ring_error_valid_o,
     output logic     [NumRings-1:0][RingIndexWidth-1:0] ring_error_index_o,
+    output logic     [NumRings-1:0]                     ring_busy_o,
     output logic     [NumRings-1:0]                     ring_record_o,
     output logic                                        ring_drop_o,
     output logic                                        ring_error_o,
@@ -55,6 +56,7 @@ module rbl_record_writer
       Cfg.BeatFifoDepth : Cfg.EventFifoDepth;
   localparam int unsigned FlushWidth = $clog2(MaxFifoDepth + 1);
   localparam int unsigned FailedDepth = Cfg.WriteBursts + 1;
+  localparam int unsigned HeldDepth = MaxFifoDepth + FailedDepth;
   localparam int unsigned BurstCountWidth = $clog2(Cfg.WriteBursts + 1);
   localparam int unsigned SnippetCountWidth = $clog2(SnippetFifoDepth + 1);
 
@@ -133,7 +135,8 @@ module rbl_record_writer
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring
     rbl_ring_state #(
         .FailedDepth(FailedDepth),
-        .FlushWidth (FlushWidth)
+        .FlushWidth (FlushWidth),
+        .HeldDepth  (HeldDepth)
     ) u_ring_state (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -163,6 +166,7 @@ module rbl_record_writer
         .failed_o         (ring_failed_o[ring]),
         .error_valid_o    (ring_error_valid_o[ring]),
         .error_index_o    (ring_error_index_o[ring]),
+        .busy_o           (ring_busy_o[ring]),
         .record_o         (ring_record_o[ring]),
         .drop_o           (drop[ring]),
         .error_o          (error[ring])

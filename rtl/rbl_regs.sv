@@ -165,6 +165,16 @@ module rbl_regs
       reg2hw_o.run
   ) && !reg2hw_o.cond_commit && !reg2hw_o.model_load);
 
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_lock
+    a_ring_locked_while_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_enable[ring] || hw2reg_i.ring_busy[ring] |=> $stable(
+        ring_base[ring]
+    ) && $stable(
+        ring_size[ring]
+    ));
+  end
+
   a_timebase_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timebase_q == $past(
       timebase_q

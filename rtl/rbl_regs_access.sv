@@ -211,7 +211,7 @@ module rbl_regs_access
         read_data[31:2] = reg2hw_i.model_address[31:2];
       end
       AddrModelLoad: begin
-        refused = hw2reg_i.model_loading;
+        refused = hw2reg_i.model_loading | (reg2hw_i.drain & write_data[0]);
       end
       AddrModelStatus: begin
         read_data[0] = hw2reg_i.model_loading;
@@ -282,14 +282,15 @@ module rbl_regs_access
           unique case (ring_reg)
             RingCtrl: begin
               read_data[0] = reg2hw_i.ring_enable[ring_select];
+              read_data[1] = hw2reg_i.ring_busy[ring_select];
             end
             RingBase: begin
               read_data[31:2] = reg2hw_i.ring_base[ring_select][31:2];
-              refused = reg2hw_i.ring_enable[ring_select];
+              refused = reg2hw_i.ring_enable[ring_select] | hw2reg_i.ring_busy[ring_select];
             end
             RingSize: begin
               read_data[RingIndexWidth-1:0] = reg2hw_i.ring_size[ring_select];
-              refused = reg2hw_i.ring_enable[ring_select];
+              refused = reg2hw_i.ring_enable[ring_select] | hw2reg_i.ring_busy[ring_select];
             end
             RingHead: begin
               read_data[RingIndexWidth-1:0] = hw2reg_i.ring_head[ring_select];
@@ -346,6 +347,10 @@ module rbl_regs_access
 
   a_error_only_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
+
+  a_no_load_in_soft_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg2hw_i.drain && write_access && address == AddrModelLoad && write_data[0] |-> error);
 `endif
 
 endmodule

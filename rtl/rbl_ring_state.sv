@@ -5,6 +5,7 @@ module rbl_ring_state
 #(
     parameter int unsigned FailedDepth = 5,
     parameter int unsigned FlushWidth = 3,
+    parameter int unsigned HeldDepth = 9,
     localparam int unsigned SequenceWidth = 16,
     localparam int unsigned CounterWidth = 32
 ) (
@@ -36,6 +37,7 @@ module rbl_ring_state
     output logic [  CounterWidth-1:0] failed_o,
     output logic                      error_valid_o,
     output logic [RingIndexWidth-1:0] error_index_o,
+    output logic                      busy_o,
     output logic                      record_o,
     output logic                      drop_o,
     output logic                      error_o
@@ -43,6 +45,7 @@ module rbl_ring_state
 
   localparam int unsigned FailedCountWidth = $clog2(FailedDepth + 1);
   localparam int unsigned InflightWidth = FailedCountWidth + 1;
+  localparam int unsigned HeldWidth = $clog2(HeldDepth + 1);
 
   typedef logic [RingIndexWidth-1:0] index_t;
 
@@ -56,6 +59,8 @@ module rbl_ring_state
   index_t reserve_now;
   index_t complete_now;
   index_t head_now;
+  index_t complete_d;
+  index_t head_d;
   logic room;
   logic accept;
   logic arrival_drop;
@@ -78,7 +83,12 @@ module rbl_ring_state
   logic [CounterWidth-1:0] failed_q;
   logic [CounterWidth-1:0] drop_increment;
   logic error_valid_q;
+  logic error_valid_d;
   index_t error_index_q;
+
+  logic [HeldWidth-1:0] held_q;
+  logic [HeldWidth-1:0] held_d;
+  logic busy_q;
 
   // Step an index with wrap at the ring size
   function automatic index_t next_index(index_t index, index_t size);
@@ -175,19 +185,14 @@ module rbl_ring_state
         reserve_q <= reserve_now;
       end
 
-      if (complete_valid) begin
-        complete_q <= next_index(complete_now, size_i);
-      end else begin
-        complete_q <= complete_now;
-      end
-
-      if (publish) begin
-        head_q <= next_index(head_now, size_i);
-      end else begin
-        head_q <= head_now;
-      end
+      complete_q <= complete_d;
+      head_q <= head_d;
     end
   end
+
+  // Next completion and head
+  assign complete_d = complete_valid ? next_index(complete_now, size_i) : complete_now;
+  assign head_d = publish ? next_index(head_now, size_i) : head_now;
 
   // Records started and not yet answered
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,15 +213,33 @@ module rbl_ring_state
       error_valid_q <= 1'b0;
       error_index_q <= '0;
     end else begin
-      drops_q  <= saturate_add(drops_clear_i ? '0 : drops_q, drop_increment);
+      drops_q <= saturate_add(drops_clear_i ? '0 : drops_q, drop_increment);
       failed_q <= saturate_add(failed_clear_i ? '0 : failed_q, CounterWidth'(failed_record));
-      if (error_clear_i) begin
-        error_valid_q <= 1'b0;
-      end
+      error_valid_q <= error_valid_d;
       if (latch_error) begin
-        error_valid_q <= 1'b1;
         error_index_q <= head_q;
       end
+    end
+  end
+
+  assign error_valid_d = latch_error || (error_valid_q && !error_clear_i);
+
+  // Admitted records not yet completed or discarded, of either enable
+  always_comb begin
+    held_d = held_q + HeldWidth'(accept) - HeldWidth'(complete_i) - HeldWidth'(discard_i);
+    if (clear_i) begin
+      held_d = '0;
+    end
+  end
+
+  // Busy is registered from the next state so the register read path sees a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      busy_q <= 1'b0;
+    end else begin
+      held_q <= held_d;
+      busy_q <= (held_d != '0) || (head_d != complete_d) || error_valid_d;
     end
   end
 
@@ -225,6 +248,7 @@ module rbl_ring_state
   assign failed_o = failed_q;
   assign error_valid_o = error_valid_q;
   assign error_index_o = error_index_q;
+  assign busy_o = busy_q;
   assign record_o = publish;
   assign drop_o = (drop_increment != '0);
   assign error_o = failed_record;
@@ -260,6 +284,30 @@ module rbl_ring_state
 
   a_publish_only_completed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) publish |-> head_q != complete_q);
+
+  a_held_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> 32'(complete_i) + 32'(discard_i) <= 32'(held_q));
+
+  a_held_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= HeldDepth);
+
+  a_held_empty_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> held_q == '0);
+
+  a_no_completion_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !complete_i);
+
+  a_busy_matches_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_q == ((held_q != '0) || (head_q != complete_q) || error_valid_q));
+
+  a_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i && !pending && !error_valid_d |=> !busy_q);
+
+  a_busy_after_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_q);
 `endif
 
 endmodule

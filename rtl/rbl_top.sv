@@ -483,6 +483,7 @@ module rbl_top
       .ring_failed_o       (hw2reg.ring_failed),
       .ring_error_valid_o  (hw2reg.ring_error_valid),
       .ring_error_index_o  (hw2reg.ring_error_index),
+      .ring_busy_o         (hw2reg.ring_busy),
       .ring_record_o       (ring_record),
       .ring_drop_o         (ring_drop),
       .ring_error_o        (ring_error),
