@@ -618,7 +618,8 @@ soft reset as at other times, and the soft reset keeps their values. The
 drain waits only for the bus to go quiet, never for ``BUSY`` or a
 ``RING_ERROR`` write. The clear empties the record writer, so ``BUSY`` reads 0
 from the cycle after the clear unless ``RING_ERROR`` holds a failure, which
-the soft reset keeps. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
+the soft reset keeps, or the head is still stepping past records that
+completed before the clear. ``RSYNC_LATE``, ``LEAD_RESTORES`` and
 ``LEAD_JOINED`` read zero from the cycle after the units are cleared, and
 ``JOIN_QUIET`` keeps its value like every other writable register. A lead
 that is usable after the soft reset is not restored, because the clear also

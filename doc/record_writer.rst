@@ -217,7 +217,7 @@ completing response in cycle ``b`` and a clear pulse in cycle ``k``:
    * - the discard of the last record of an earlier enable in cycle ``b``
      - 0 from ``b + 1``
    * - ``clear_i`` in cycle ``k``
-     - 0 from ``k + 1`` unless ``RING_ERROR`` holds a failure
+     - 0 from ``k + 1`` unless ``RING_ERROR`` holds a failure or the head still steps past records completed before the clear
 
 The drain never waits for ``ring_busy_o``. Because no response is
 outstanding when ``clear_i`` comes, the clear sets the count to 0, and every
@@ -393,6 +393,11 @@ injected SLVERR responses. A cycle model of the rings written from the records
 page and this page predicts every admission, sequence number, slot,
 ``RING_DROPS``, ``RING_FAILED``, ``RING_ERROR``, drop and error pulse exactly,
 and checks every publication against the memory contents and the hold rule.
+It also predicts ``ring_busy_o`` in every cycle from its own ring state:
+admitted records not yet past the head, a set ``RING_ERROR``, and records of
+an earlier enable that are still queued or awaiting their responses. The
+model follows a record of an earlier enable to its slot only when all of its
+data was sent before the enable, so the tests enable a ring again only then.
 It matches data beats to address bursts, so it follows the interleaving of
 snippet bursts with the other records.
 The snippet tests add a snippet reader fed by a behavioural history with its
@@ -453,6 +458,15 @@ stated above.
    * - ``snippet_enable``
      - snippet ring disabled and enabled again in the two cycles after each of five admissions
      - the five held snippets are discarded unwritten and counted, later snippets start again at slot 0
+   * - ``busy``
+     - an event in the cycle its ring is disabled, then an enable while an event awaits its response, then random traffic
+     - busy rises in the cycle after the admission and falls in the first cycle with the final head, the earlier event is written in its slot and not published, and busy falls in the cycle after its response
+   * - ``busy_error``
+     - one failed event with the ring disabled, then a failed event held at the head with three events behind it, then random traffic
+     - busy stays high while ``RING_ERROR`` is set and falls in the cycle after the clear pulse, and after the held failure it falls in the first cycle with the final head and a clear error register
+   * - ``busy_drain``
+     - soft resets with responses held past the drain start, one of them with a failure latched, a failed beat held at the head and four bursts outstanding
+     - busy is low in the cycle after a clear with no failure, and after a clear with a failure it stays high with ``RING_ERROR`` kept until both failures are cleared
 
 Results
 ^^^^^^^

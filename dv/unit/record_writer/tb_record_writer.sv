@@ -47,6 +47,11 @@ module tb_record_writer;
     int unsigned held_cycles;
     int unsigned stale;
     int unsigned error_responses;
+    int unsigned old_inflight;
+    int unsigned abandoned;
+    int unsigned old_covered[int];
+    bit old_failed[int];
+    logic [31:0] old_expected[int][$];
 
     function new(int unsigned ring, int unsigned words, int unsigned depth);
       this.ring  = ring;
@@ -67,6 +72,34 @@ module tb_record_writer;
       covered.delete();
       slot_failed.delete();
       issued.delete();
+    endfunction
+
+    function automatic int unsigned distance(int unsigned from, int unsigned to, int unsigned size);
+      return (to >= from) ? to - from : to + size - from;
+    endfunction
+
+    // Keep the records of the earlier enable whose data is all sent, they finish on the bus
+    function automatic void abandon(int unsigned size);
+      int unsigned open;
+      int unsigned sent;
+      int unsigned index;
+      open = distance(complete, reserve, size);
+      sent = (occupancy - stale < open) ? open - (occupancy - stale) : 0;
+      abandoned += distance(head, complete, size) + sent;
+      index = complete;
+      for (int unsigned count = 0; count < sent; count++) begin
+        old_covered[index]  = covered.exists(index) ? covered[index] : 0;
+        old_failed[index]   = slot_failed.exists(index) ? slot_failed[index] : 0;
+        old_expected[index] = expected[index];
+        old_inflight++;
+        index = next(index, size);
+      end
+      stale = occupancy;
+    endfunction
+
+    // Admitted records not yet past the head, a held failure, or records of an earlier enable
+    function automatic bit busy();
+      return reserve != head || error_valid || stale != 0 || old_inflight != 0;
     endfunction
 
     // A completed failed record waits for the head
@@ -159,6 +192,7 @@ module tb_record_writer;
   logic [NumRings-1:0][31:0] ring_failed;
   logic [NumRings-1:0] ring_error_valid;
   logic [NumRings-1:0][RingIndexWidth-1:0] ring_error_index;
+  logic [NumRings-1:0] ring_busy;
   logic [NumRings-1:0] ring_record;
   logic ring_drop;
   logic ring_error;
@@ -244,6 +278,7 @@ module tb_record_writer;
       .ring_failed_o       (ring_failed),
       .ring_error_valid_o  (ring_error_valid),
       .ring_error_index_o  (ring_error_index),
+      .ring_busy_o         (ring_busy),
       .ring_record_o       (ring_record),
       .ring_drop_o         (ring_drop),
       .ring_error_o        (ring_error),
@@ -294,6 +329,12 @@ module tb_record_writer;
   bit force_beat;
   bit force_event;
   int unsigned stale_discards;
+  int unsigned forced_errors;
+  bit hold_responses;
+  bit drain_request;
+  bit [NumRings-1:0] force_error_clear;
+  int unsigned old_records_written;
+  int unsigned busy_checks;
   bit model_on;
   bit software_on;
   int unsigned w_burst_left;
@@ -508,6 +549,9 @@ module tb_record_writer;
              model.error_index
              ));
       end
+      if (ring_busy[index] !== model.busy()) begin
+        fail($sformatf("ring %0d busy %0d, model %0d", index, ring_busy[index], model.busy()));
+      end
     end
     if (snippet_valid != offer_next) begin
       fail($sformatf("snippet offer %0d, model %0d", snippet_valid, offer_next));
@@ -558,8 +602,8 @@ module tb_record_writer;
       model = rings[index];
       produced = (index == 0) ? beat_valid : (index == 1) ? event_valid : offered;
       if (ring_enable[index] && !model.enable_previous) begin
+        model.abandon(ring_size[index]);
         model.restart();
-        model.stale = model.occupancy;
       end
       model.enable_previous = ring_enable[index];
       if (index == 0) beat_sequence_number = model.sequence_number;
@@ -750,7 +794,8 @@ module tb_record_writer;
       response_t response;
       bit inject;
       burst  = aw_queue.pop_front();
-      inject = ($urandom_range(0, 999) < error_rate);
+      inject = ($urandom_range(0, 999) < error_rate) || (forced_errors != 0);
+      if (forced_errors != 0) forced_errors--;
       for (int index = 0; index < burst.beats; index++) begin
         beat_word_t word;
         word = w_queue.pop_front();
@@ -776,6 +821,45 @@ module tb_record_writer;
     end
   endtask
 
+  // A record of an earlier enable finishes in its slot without a head step
+  task automatic model_old_response(ring_model model, int unsigned slot, int unsigned word,
+                                    response_t response);
+    logic [31:0] address;
+    if (word != model.old_covered[slot]) begin
+      fail($sformatf(
+           "ring %0d earlier slot %0d burst at word %0d, expected %0d",
+           model.ring,
+           slot,
+           word,
+           model.old_covered[slot]
+           ));
+    end
+    model.old_covered[slot] += response.beats;
+    if (response.resp != AxiRespOkay) model.old_failed[slot] = 1;
+    if (model.old_covered[slot] < model.words) return;
+    model.old_inflight--;
+    old_records_written++;
+    address = ring_base[model.ring] + 32'(slot * model.words * 4);
+    if (!model.old_failed[slot]) begin
+      foreach (model.old_expected[slot][index]) begin
+        logic [31:0] got;
+        got = memory.exists(address + 32'(4 * index)) ? memory[address+32'(4*index)] : 32'hX;
+        if (got !== model.old_expected[slot][index]) begin
+          fail($sformatf(
+               "ring %0d earlier slot %0d word %0d is 0x%08h, expected 0x%08h",
+               model.ring,
+               slot,
+               index,
+               got,
+               model.old_expected[slot][index]
+               ));
+        end
+      end
+    end
+    model.old_covered.delete(slot);
+    model.old_expected.delete(slot);
+  endtask
+
   // Responses taken by the writer and the records they complete
   task automatic model_b(output bit failed_completion);
     response_t response;
@@ -795,6 +879,10 @@ module tb_record_writer;
     if (response.resp != AxiRespOkay) begin
       error_responses++;
       model.error_responses++;
+    end
+    if (model.old_inflight != 0 && model.old_covered.exists(slot)) begin
+      model_old_response(model, slot, word, response);
+      return;
     end
     if (!model.covered.exists(slot)) begin
       fail($sformatf("ring %0d burst for slot %0d that holds no record", ring, slot));
@@ -992,6 +1080,7 @@ module tb_record_writer;
             snippet_clear_drops += rings[index].occupancy - snippet_discarding;
           end
           rings[index].occupancy = 0;
+          rings[index].stale     = 0;
           rings[index].reserve   = rings[index].complete;
         end
         if (current_snippet != null) current_snippet.dropped = 1;
@@ -1062,7 +1151,7 @@ module tb_record_writer;
 
       // Offer the oldest response once its delay has passed
       if (!memory_b_valid || axi_req.b_ready) begin
-        if (b_queue.size() > 0 && b_queue[0].ready_cycle <= cycle) begin
+        if (b_queue.size() > 0 && b_queue[0].ready_cycle <= cycle && !hold_responses) begin
           memory_b_valid <= 1'b1;
           memory_b_resp  <= b_queue[0].resp;
         end else begin
@@ -1150,6 +1239,11 @@ module tb_record_writer;
     drops_clear  <= '0;
     failed_clear <= '0;
     error_clear  <= '0;
+    if (rst_n && !software_on) begin
+      for (int index = 0; index < NumRings; index++) begin
+        if (force_error_clear[index]) error_clear[index] <= 1'b1;
+      end
+    end
     if (rst_n && software_on) begin
       for (int index = 0; index < NumRings; index++) begin
         if (ring_tail[index] != ring_head[index] && $urandom_range(0, 999) < read_rate) begin
@@ -1163,6 +1257,7 @@ module tb_record_writer;
         if (ring_error_valid[index] && $urandom_range(0, 999) < error_clear_rate) begin
           error_clear[index] <= 1'b1;
         end
+        if (force_error_clear[index]) error_clear[index] <= 1'b1;
         if ($urandom_range(0, 99999) < counter_clear_rate) begin
           drops_clear[index] <= 1'b1;
         end
@@ -1203,9 +1298,10 @@ module tb_record_writer;
     end else begin
       unique case (drain_state)
         0: begin
-          if (traffic_on && drain_rate > 0 && (cuts_record() || $urandom_range(
+          if (traffic_on && (drain_request || (drain_rate > 0 && (cuts_record() || $urandom_range(
                   0, 99999
-              ) < drain_rate)) begin
+              ) < drain_rate)))) begin
+            drain_request = 0;
             if (axi_req.w_valid || outstanding != 0) drains_mid_burst++;
             if (snippet_in_flight()) drains_in_snippet++;
             drain <= 1'b1;
@@ -1349,6 +1445,13 @@ module tb_record_writer;
         w_ready_rate = 80;
         b_delay_max = 10;
         traffic_cycles = 10000;
+      end
+      "busy", "busy_error", "busy_drain": begin
+        beat_rate = 0;
+        event_rate = 0;
+        read_rate = 500;
+        error_clear_rate = 0;
+        traffic_cycles = 5000;
       end
       "reset": begin
         beat_rate = 60;
@@ -1581,6 +1684,311 @@ module tb_record_writer;
     end
   endtask
 
+  // Busy of a ring at this falling edge against the value the rules give
+  task automatic expect_busy(int ring, bit expected, string what);
+    busy_checks++;
+    if (ring_busy[ring] !== expected) begin
+      fail($sformatf("ring %0d busy %0d %s, expected %0d", ring, ring_busy[ring], what, expected));
+    end
+  endtask
+
+  task automatic expect_head(int ring, int unsigned expected, string what);
+    if (ring_head[ring] != 16'(expected)) begin
+      fail($sformatf("ring %0d head %0d %s, expected %0d", ring, ring_head[ring], what, expected));
+    end
+  endtask
+
+  // Falling edge of the next write response handshake
+  task automatic wait_response();
+    int count;
+    count = 0;
+    do begin
+      @(negedge clk);
+      count++;
+    end while (!(axi_rsp.b_valid && axi_req.b_ready) && count < 5000);
+    if (count >= 5000) fail("no write response");
+  endtask
+
+  // Falling edge of the handshake of the last response owed
+  task automatic wait_last_response();
+    do
+      wait_response();
+    while (!(b_queue.size() == 1 && aw_queue.size() == 0 && w_queue.size() == 0 && !axi_req.aw_valid
+             && !axi_req.w_valid && rings[0].occupancy == 0 && rings[1].occupancy == 0));
+  endtask
+
+  task automatic wait_until_idle(int ring);
+    int count;
+    count = 0;
+    while (!(rings[ring].occupancy == 0 && rings[ring].head == rings[ring].reserve &&
+             outstanding == 0 && b_queue.size() == 0)) begin
+      @(negedge clk);
+      count++;
+      if (count > 5000) begin
+        fail($sformatf("ring %0d did not go idle", ring));
+        return;
+      end
+    end
+  endtask
+
+  // Produce one record of ring 0 or 1 in the cycle after the next rising edge
+  task automatic produce(int ring);
+    @(negedge clk);
+    if (ring == 0) force_beat = 1;
+    else force_event = 1;
+    @(posedge clk);
+    #1;
+    force_beat  = 0;
+    force_event = 0;
+  endtask
+
+  // Error clear pulse in the cycle after the next rising edge
+  task automatic pulse_error_clear(int ring);
+    @(negedge clk);
+    force_error_clear[ring] = 1'b1;
+    @(posedge clk);
+    #1;
+    force_error_clear[ring] = 1'b0;
+  endtask
+
+  task automatic wait_error_valid(int ring);
+    int count;
+    count = 0;
+    while (!ring_error_valid[ring] && count < 5000) begin
+      @(negedge clk);
+      count++;
+    end
+    if (count >= 5000) fail($sformatf("ring %0d never latched an error", ring));
+  endtask
+
+  // Check that busy falls in the first cycle with the final head and a clear error register
+  task automatic expect_busy_fall(int ring, int unsigned final_head, string what);
+    bit previous_final;
+    int count;
+    previous_final = 0;
+    count = 0;
+    @(negedge clk);
+    while (ring_busy[ring] && count < 5000) begin
+      previous_final = (ring_head[ring] == 16'(final_head)) && !ring_error_valid[ring];
+      @(negedge clk);
+      count++;
+    end
+    busy_checks++;
+    if (count >= 5000) fail($sformatf("ring %0d busy never fell %s", ring, what));
+    if (ring_head[ring] != 16'(final_head) || ring_error_valid[ring]) begin
+      fail($sformatf(
+           "ring %0d busy fell %s with head %0d and error %0d, expected head %0d",
+           ring,
+           what,
+           ring_head[ring],
+           ring_error_valid[ring],
+           final_head
+           ));
+    end
+    if (previous_final) fail($sformatf("ring %0d busy fell one cycle late %s", ring, what));
+  endtask
+
+  // Rise at the disabling write, fall with the final head, and an enable over a record in flight
+  task automatic busy_sequence();
+    int unsigned head;
+    int unsigned accepted;
+    int unsigned published;
+    repeat (50) @(posedge clk);
+    wait_until_idle(1);
+
+    $display("%0d an event arrives in the cycle its ring is disabled", cycle);
+    head = ring_head[1];
+    accepted = rings[1].accepted;
+    @(negedge clk);
+    expect_busy(1, 0, "with the ring idle");
+    produce(1);
+    @(posedge clk);
+    ring_enable[1] <= 1'b0;
+    @(negedge clk);
+    if (rings[1].accepted != accepted + 1)
+      fail("the event of the disabling cycle was not admitted");
+    expect_busy(1, 1, "in the cycle after the admission");
+    wait_last_response();
+    expect_busy(1, 1, "in the response cycle");
+    @(negedge clk);
+    expect_busy(1, 1, "in the cycle after the response");
+    expect_head(1, head, "in the cycle after the response");
+    @(negedge clk);
+    expect_busy(1, 0, "two cycles after the response");
+    expect_head(1, (head + 1) % ring_size[1], "two cycles after the response");
+    repeat (20) begin
+      @(negedge clk);
+      expect_busy(1, 0, "with the ring disabled and idle");
+    end
+
+    $display("%0d enable the event ring again over a record awaiting its response", cycle);
+    ring_enable[1] <= 1'b1;
+    ring_tail[1]   <= '0;
+    repeat (5) @(posedge clk);
+    hold_responses = 1;
+    produce(1);
+    while (!(rings[1].occupancy == 0 && aw_queue.size() == 0 && w_queue.size() == 0 &&
+             b_queue.size() != 0)) begin
+      @(negedge clk);
+    end
+    published = rings[1].published;
+    @(posedge clk);
+    ring_enable[1] <= 1'b0;
+    @(posedge clk);
+    ring_enable[1] <= 1'b1;
+    ring_tail[1]   <= '0;
+    @(negedge clk);
+    expect_busy(1, 1, "after the enable with a record in flight");
+    expect_head(1, 0, "after the enable");
+    repeat (30) begin
+      @(negedge clk);
+      expect_busy(1, 1, "while the earlier record waits for its response");
+    end
+    hold_responses = 0;
+    wait_last_response();
+    expect_busy(1, 1, "in the response cycle of the earlier record");
+    @(negedge clk);
+    expect_busy(1, 0, "in the cycle after the response of the earlier record");
+    expect_head(1, 0, "after the earlier record");
+    repeat (5) @(negedge clk);
+    if (rings[1].published != published) fail("the record of the earlier enable was published");
+    if (old_records_written != 1) fail("the record of the earlier enable was not written");
+  endtask
+
+  // A failed record keeps the ring busy until its error is cleared
+  task automatic busy_error_sequence();
+    int unsigned head;
+    int unsigned first;
+    repeat (50) @(posedge clk);
+    wait_until_idle(1);
+
+    $display("%0d one failed event with the ring disabled", cycle);
+    head = ring_head[1];
+    forced_errors = 1;
+    produce(1);
+    @(posedge clk);
+    ring_enable[1] <= 1'b0;
+    wait_last_response();
+    @(negedge clk);
+    @(negedge clk);
+    expect_head(1, (head + 1) % ring_size[1], "after the failed record");
+    if (!ring_error_valid[1]) fail("the failed record was not latched");
+    repeat (100) begin
+      expect_busy(1, 1, "with the failure latched");
+      @(negedge clk);
+    end
+    pulse_error_clear(1);
+    @(negedge clk);
+    expect_busy(1, 1, "in the cycle of the clear pulse");
+    @(negedge clk);
+    expect_busy(1, 0, "in the cycle after the clear pulse");
+    if (ring_error_valid[1]) fail("RING_ERROR still set after its clear");
+
+    $display("%0d a failed event held at the head with three events behind it", cycle);
+    ring_enable[1] <= 1'b1;
+    ring_tail[1]   <= '0;
+    repeat (5) @(posedge clk);
+    forced_errors = 1;
+    produce(1);
+    wait_error_valid(1);
+    wait_until_idle(1);
+    hold_responses = 1;
+    forced_errors = 1;
+    first = ring_head[1];
+    @(negedge clk);
+    force_event = 1;
+    repeat (4) @(posedge clk);
+    #1;
+    force_event = 0;
+    @(posedge clk);
+    ring_enable[1] <= 1'b0;
+    @(negedge clk);
+    expect_busy(1, 1, "with four events admitted");
+    hold_responses = 0;
+    while (!(rings[1].occupancy == 0 && outstanding == 0 && b_queue.size() == 0)) begin
+      @(negedge clk);
+      expect_busy(1, 1, "while the events are written");
+    end
+    repeat (10) @(negedge clk);
+    expect_head(1, first, "held before the failed event");
+    expect_busy(1, 1, "with the head held");
+    pulse_error_clear(1);
+    @(negedge clk);
+    @(negedge clk);
+    wait_error_valid(1);
+    pulse_error_clear(1);
+    expect_busy_fall(1, (first + 4) % ring_size[1], "after the held failure is cleared");
+  endtask
+
+  // Soft resets with and without a failure latched, responses held past the drain start
+  task automatic busy_drain_sequence();
+    int unsigned first;
+    int count;
+    repeat (50) @(posedge clk);
+    wait_until_idle(0);
+    wait_until_idle(1);
+
+    $display("%0d soft reset with beats and events on the bus", cycle);
+    hold_responses = 1;
+    produce(0);
+    produce(1);
+    produce(0);
+    produce(1);
+    repeat (40) @(negedge clk);
+    drain_request = 1;
+    repeat (30) @(negedge clk);
+    if (drained) fail("drained with responses held");
+    hold_responses = 0;
+    count = 0;
+    while (!clear && count < 5000) begin
+      @(negedge clk);
+      count++;
+    end
+    @(negedge clk);
+    expect_busy(0, 0, "in the cycle after the clear");
+    expect_busy(1, 0, "in the cycle after the clear");
+
+    $display("%0d soft reset with a failure latched, one held at the head and bursts held", cycle);
+    forced_errors = 1;
+    produce(0);
+    wait_error_valid(0);
+    wait_until_idle(0);
+    first = ring_head[0];
+    hold_responses = 1;
+    forced_errors = 1;
+    @(negedge clk);
+    force_beat = 1;
+    repeat (6) @(posedge clk);
+    #1;
+    force_beat = 0;
+    count = 0;
+    while (outstanding < DefaultCfg.WriteBursts && count < 200) begin
+      @(negedge clk);
+      count++;
+    end
+    if (outstanding != DefaultCfg.WriteBursts)
+      fail($sformatf("%0d bursts outstanding", outstanding));
+    drain_request = 1;
+    repeat (30) @(negedge clk);
+    if (drained) fail("drained with responses held");
+    hold_responses = 0;
+    count = 0;
+    while (!clear && count < 5000) begin
+      @(negedge clk);
+      count++;
+    end
+    @(negedge clk);
+    expect_busy(0, 1, "after the clear with a failure latched");
+    if (!ring_error_valid[0]) fail("the soft reset cleared RING_ERROR");
+    expect_head(0, first, "held before the failed beat after the clear");
+    pulse_error_clear(0);
+    @(negedge clk);
+    @(negedge clk);
+    wait_error_valid(0);
+    pulse_error_clear(0);
+    expect_busy_fall(0, rings[0].reserve, "after the soft reset and the error clears");
+  endtask
+
   // Run out the traffic and wait for every record to settle
   task automatic finish_traffic();
     int wait_cycles;
@@ -1615,13 +2023,14 @@ module tb_record_writer;
           "ring %0d: %0d produced, %0d published (%0d failed), %0d dropped (%0d for room, %0d for a full FIFO), %0d cycles held, %0d error responses",
           index, model.produced, model.published, model.published_failed, model.total_drops,
           model.room_drops, model.full_drops, model.held_cycles, model.error_responses);
-      if (model.produced != model.published + model.total_drops) begin
+      if (model.produced != model.published + model.total_drops + model.abandoned) begin
         fail($sformatf(
-             "ring %0d produced %0d, published %0d, dropped %0d",
+             "ring %0d produced %0d, published %0d, dropped %0d, abandoned by an enable %0d",
              index,
              model.produced,
              model.published,
-             model.total_drops
+             model.total_drops,
+             model.abandoned
              ));
       end
       if (index < rings_checked && model.published == 0) begin
@@ -1714,6 +2123,11 @@ module tb_record_writer;
                ));
         end
       end
+      "busy", "busy_error", "busy_drain": begin
+        $display("%0d busy checks, %0d records of an earlier enable written", busy_checks,
+                 old_records_written);
+        if (busy_checks < 4) fail("fewer than four directed busy checks");
+      end
       "snippet_drain": begin
         $display("%0d drains, %0d with a snippet burst in flight", drains_done, drains_in_snippet);
         if (drains_in_snippet < 3) fail("fewer than three drains with a snippet burst in flight");
@@ -1730,6 +2144,12 @@ module tb_record_writer;
     force_beat = 0;
     force_event = 0;
     stale_discards = 0;
+    forced_errors = 0;
+    hold_responses = 0;
+    drain_request = 0;
+    force_error_clear = '0;
+    old_records_written = 0;
+    busy_checks = 0;
     snippet_discards = 0;
     reset_edges = 0;
     max_outstanding = 0;
@@ -1803,6 +2223,20 @@ module tb_record_writer;
     end
 
     if (test_name == "enable") enable_sequence();
+    if (test_name == "busy") busy_sequence();
+    if (test_name == "busy_error") busy_error_sequence();
+    if (test_name == "busy_drain") busy_drain_sequence();
+    if (test_name.substr(0, 3) == "busy") begin
+      $display("%0d directed busy checks done, %0d errors, random traffic follows", cycle, errors);
+      if (!ring_enable[1]) begin
+        ring_enable[1] <= 1'b1;
+        ring_tail[1]   <= '0;
+      end
+      beat_rate = 20;
+      event_rate = 10;
+      error_rate = 20;
+      error_clear_rate = 50;
+    end
     if (test_name == "snippet_enable") snippet_enable_sequence();
 
     // Start the counters just below saturation

@@ -657,7 +657,7 @@ module tb_regs;
     expect_read("JOIN_QUIET", 32'd10);
 
     $display("hard reset, then JOIN_QUIET in the first cycle after it");
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     apb_req = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -986,6 +986,176 @@ module tb_regs;
     expect_read("STATUS", 32'h0);
   endtask
 
+  // One access whose setup phase is the current cycle, with a busy change for its access phase
+  task automatic apb_access_here(logic [11:0] address, logic write, logic [31:0] data,
+                                 int busy_ring, logic busy_in_access, output logic [31:0] read_data,
+                                 output logic error);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.paddr = address;
+    apb_req.pwrite = write;
+    apb_req.pwdata = write ? data : 32'h0;
+    apb_req.pstrb = write ? 4'hF : 4'h0;
+    apb_req.pprot = 3'($urandom);
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    if (busy_ring >= 0) hw2reg.ring_busy[busy_ring] = busy_in_access;
+    #1;
+    if (apb_rsp.pready !== 1'b1) begin
+      errors++;
+      $display("%t ERROR access to 0x%03h did not complete in its access phase", $time, address);
+    end
+    read_data = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    @(posedge clk);
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  // A ring write whose access phase sees busy change from its setup phase
+  task automatic ring_write_at_edge(int ring, string name, logic [31:0] data, logic busy_in_setup,
+                                    logic busy_in_access, logic expect_error);
+    logic [31:0] unused;
+    logic error;
+    @(negedge clk);
+    hw2reg.ring_busy[ring] = busy_in_setup;
+    apb_access_here(offset_of($sformatf("%s%0d", name, ring)), 1'b1, data, ring, busy_in_access,
+                    unused, error);
+    check($sformatf(
+          "pslverr of %s%0d write with busy %0d then %0d", name, ring, busy_in_setup, busy_in_access
+          ), error, expect_error);
+  endtask
+
+  // Base and size refused while the ring is enabled or busy, BUSY read back, other rings free
+  task automatic test_ring_busy();
+    $display("ring base and size writes against ENABLE and BUSY");
+    for (int ring = 0; ring < NumRings; ring++) begin
+      int other;
+      other = (ring + 1) % NumRings;
+      hw2reg.ring_busy = '0;
+      apb_write(offset_of($sformatf("RING_SIZE%0d", ring)), 32'd12);
+      apb_write(offset_of($sformatf("RING_BASE%0d", ring)), 32'h1000_0000);
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h0);
+
+      // Disabled and busy, as after ENABLE is cleared with records in flight
+      hw2reg.ring_busy[ring] = 1'b1;
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h2);
+      apb_write(offset_of($sformatf("RING_SIZE%0d", ring)), 32'd20, 1'b1);
+      apb_write(offset_of($sformatf("RING_BASE%0d", ring)), 32'h2000_0000, 1'b1);
+      expect_read($sformatf("RING_SIZE%0d", ring), 32'd12);
+      expect_read($sformatf("RING_BASE%0d", ring), 32'h1000_0000);
+      check($sformatf("reg2hw.ring_size[%0d] while busy", ring), reg2hw.ring_size[ring], 12);
+      check($sformatf("reg2hw.ring_base[%0d] while busy", ring), reg2hw.ring_base[ring],
+            32'h1000_0000);
+
+      // Tail writes and writes to bit 1 are accepted while busy
+      apb_write(offset_of($sformatf("RING_TAIL%0d", ring)), 32'd5);
+      expect_read($sformatf("RING_TAIL%0d", ring), 32'd5);
+      apb_write(offset_of($sformatf("RING_CTRL%0d", ring)), 32'h2);
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h2);
+      check($sformatf("reg2hw.ring_enable[%0d] after a write of bit 1", ring),
+            reg2hw.ring_enable[ring], 0);
+
+      // The other rings are not locked by this one
+      apb_write(offset_of($sformatf("RING_SIZE%0d", other)), 32'd7);
+      expect_read($sformatf("RING_SIZE%0d", other), 32'd7);
+      expect_read($sformatf("RING_CTRL%0d", other), 32'h0);
+
+      // Busy falls: refused with busy in the access phase, accepted in the first idle cycle
+      ring_write_at_edge(ring, "RING_BASE", 32'h3000_0000, 1'b1, 1'b1, 1'b1);
+      ring_write_at_edge(ring, "RING_SIZE", 32'd30, 1'b0, 1'b1, 1'b1);
+      expect_read($sformatf("RING_BASE%0d", ring), 32'h1000_0000);
+      expect_read($sformatf("RING_SIZE%0d", ring), 32'd12);
+      ring_write_at_edge(ring, "RING_BASE", 32'h4000_0000, 1'b1, 1'b0, 1'b0);
+      ring_write_at_edge(ring, "RING_SIZE", 32'd40, 1'b1, 1'b0, 1'b0);
+      expect_read($sformatf("RING_BASE%0d", ring), 32'h4000_0000);
+      expect_read($sformatf("RING_SIZE%0d", ring), 32'd40);
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h0);
+
+      // Enabled and idle stays refused
+      apb_write(offset_of($sformatf("RING_CTRL%0d", ring)), 32'h1);
+      apb_write(offset_of($sformatf("RING_SIZE%0d", ring)), 32'd50, 1'b1);
+      apb_write(offset_of($sformatf("RING_BASE%0d", ring)), 32'h5000_0000, 1'b1);
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h1);
+      hw2reg.ring_busy[ring] = 1'b1;
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h3);
+
+      // A re-enable while busy is accepted and restarts the tail
+      apb_write(offset_of($sformatf("RING_CTRL%0d", ring)), 32'h0);
+      apb_write(offset_of($sformatf("RING_TAIL%0d", ring)), 32'd9);
+      apb_write(offset_of($sformatf("RING_CTRL%0d", ring)), 32'h1);
+      check($sformatf("reg2hw.ring_enable[%0d] after an enable while busy", ring),
+            reg2hw.ring_enable[ring], 1);
+      expect_read($sformatf("RING_TAIL%0d", ring), 32'd0);
+      expect_read($sformatf("RING_SIZE%0d", ring), 32'd40);
+      apb_write(offset_of($sformatf("RING_CTRL%0d", ring)), 32'h0);
+      hw2reg.ring_busy[ring] = 1'b0;
+      expect_read($sformatf("RING_CTRL%0d", ring), 32'h0);
+      apb_write(offset_of($sformatf("RING_SIZE%0d", ring)), 32'd10);
+      expect_read($sformatf("RING_SIZE%0d", ring), 32'd10);
+    end
+  endtask
+
+  // Model loads refused during a soft reset, and accepted from the first cycle after it
+  task automatic test_load_soft_reset();
+    logic [31:0] unused;
+    logic [31:0] base;
+    logic error;
+    $display("model load writes during a soft reset");
+    clear_pulses();
+    apb_write(offset_of("CTRL"), 32'h2);
+    apb_write(offset_of("MODEL_LOAD"), 32'h1, 1'b1);
+    apb_write(offset_of("MODEL_LOAD"), 32'h0);
+    repeat (2) @(posedge clk);
+    check("load pulses during the soft reset", pulse_load, 0);
+
+    // Ring registers keep the rules of other times and their values
+    $display("ring register writes during a soft reset");
+    apb_write(offset_of("RING_BASE1"), 32'h0008_0000);
+    apb_write(offset_of("RING_SIZE1"), 32'd6);
+    apb_write(offset_of("RING_TAIL1"), 32'd4);
+    apb_read(offset_of("RING_BASE2"), base);
+    hw2reg.ring_busy[2] = 1'b1;
+    apb_write(offset_of("RING_BASE2"), 32'h0009_0000, 1'b1);
+    hw2reg.ring_busy[2] = 1'b0;
+    apb_write(offset_of("RING_CTRL0"), 32'h1);
+    apb_write(offset_of("RING_SIZE0"), 32'd6, 1'b1);
+
+    // Access phase in the clear cycle, where STATUS bit 0 still reads 1
+    $display("model load in the last cycle of the soft reset");
+    @(negedge clk);
+    hw2reg.drained = 1'b1;
+    apb_access_here(offset_of("MODEL_LOAD"), 1'b1, 32'h1, -1, 1'b0, unused, error);
+    hw2reg.drained = 1'b0;
+    check("pslverr of a load in the clear cycle", error, 1);
+    check("clear pulses", pulse_clear, 1);
+    repeat (2) @(posedge clk);
+    check("load pulses from the clear cycle", pulse_load, 0);
+    expect_read("RING_BASE1", 32'h0008_0000);
+    expect_read("RING_SIZE1", 32'd6);
+    expect_read("RING_TAIL1", 32'd4);
+    expect_read("RING_BASE2", base);
+    expect_read("RING_CTRL0", 32'h1);
+    apb_write(offset_of("RING_CTRL0"), 32'h0);
+
+    // Access phase in the first cycle after the clear
+    $display("model load in the first cycle after a soft reset");
+    apb_write(offset_of("CTRL"), 32'h2);
+    clear_pulses();
+    @(negedge clk);
+    hw2reg.drained = 1'b1;
+    @(negedge clk);
+    hw2reg.drained = 1'b0;
+    check("clear in the setup cycle", reg2hw.clear, 1);
+    apb_access_here(offset_of("MODEL_LOAD"), 1'b1, 32'h1, -1, 1'b0, unused, error);
+    check("pslverr of a load in the first cycle after the clear", error, 0);
+    check("load pulse in the cycle after the access phase", reg2hw.model_load, 1);
+    repeat (2) @(posedge clk);
+    check("load pulses", pulse_load, 1);
+    expect_read("STATUS", 32'h0);
+  endtask
+
   // Interrupt sources in bit order
   string irq_names[IrqWidth] = '{
       "BEAT_RECORD",
@@ -1066,6 +1236,8 @@ module tb_regs;
       "soft_reset": test_soft_reset();
       "learn_ticks": test_learn_ticks();
       "lead_return": test_lead_return();
+      "ring_busy": test_ring_busy();
+      "load_soft_reset": test_load_soft_reset();
       "header": write_header_check();
       "all": begin
         test_reset_values();
@@ -1079,6 +1251,8 @@ module tb_regs;
         test_soft_reset();
         test_learn_ticks();
         test_lead_return();
+        test_ring_busy();
+        test_load_soft_reset();
       end
       default: begin
         errors++;
