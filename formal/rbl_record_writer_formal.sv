@@ -419,6 +419,16 @@ module rbl_record_writer_formal
         end
         assert (32'(distance(completed, reserve, size)) == 32'(queued) + 32'(awaiting));
         assert (inflight == started + awaiting);
+
+        // Busy covers every record between the head and the reserve index, and a held error
+        assert (32'(dut.g_ring[ring].u_ring_state.held_q) == 32'(distance(
+            completed, reserve, size
+        )));
+        assert (dut.g_ring[ring].u_ring_state.busy_q
+                == ((reserve != head) || dut.g_ring[ring].u_ring_state.error_valid_q));
+        if (!dut.g_ring[ring].u_ring_state.busy_q) begin
+          assert ((queued == '0) && (inflight == '0) && (head == completed));
+        end
         if (!enable_seen_q[ring]) begin
           assert (!enable_last[ring] && (queued == '0) && (inflight == '0) && !ring_epoch[ring]);
           assert (tail == '0 && head == '0 && completed == '0 && reserve == '0);
