@@ -329,7 +329,7 @@ Register map
      - ``MODEL_LOAD``
      - WO
      - 0
-     - [0] write 1 to start a load, refused while a load or a soft reset runs
+     - [0] write 1 to start a load. Any write is refused while a load runs, and a write of 1 also while a soft reset runs
    * - 0x0C8
      - ``MODEL_STATUS``
      - RO
