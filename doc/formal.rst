@@ -142,10 +142,12 @@ of the slots.
        published equal the records queued, in flight and completed ahead of
        the head, so every record is published once or counted as dropped. The
        head moves one slot at a time in ring order, exactly when
-       ``ring_record_o`` pulses.
+       ``ring_record_o`` pulses. A ring reads busy whenever a record lies
+       between its head and its reserve index or ``RING_ERROR`` is set, and
+       never while a record of it is queued or awaits a response.
      - ``smtbmc``, k = 3
      - ``a_records_kept``, ``a_head_in_ring_order``,
-       ``a_publish_only_completed``
+       ``a_publish_only_completed``, ``a_busy_matches_state``
    * - ``record_writer_writes``
      - ``rbl_record_writer`` and its parts
      - When ``drained_o`` is high, every W beat of every accepted address has

@@ -505,8 +505,8 @@ lists behind a changed unit or model whenever that unit or model changes.
      - Tests in ``make test``
      - Tests in ``make regress`` only
    * - Registers
-     - the register map, access rules, pulses, timebase, interrupts, soft reset and the lead-return registers
-     - ``regs_reset``, ``regs_access``, ``regs_errors``, ``regs_pulses``, ``regs_timebase``, ``regs_irq``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``regs_learn_ticks``, ``regs_all_seed7``, ``regs_header``, ``regs_lead_return``
+     - the register map, access rules, pulses, timebase, interrupts, soft reset, the lead-return registers, ring writes against the busy bit and model loads during a soft reset
+     - ``regs_reset``, ``regs_access``, ``regs_errors``, ``regs_pulses``, ``regs_timebase``, ``regs_irq``, ``regs_reset_mid_access``, ``regs_soft_reset``, ``regs_learn_ticks``, ``regs_all_seed7``, ``regs_header``, ``regs_lead_return``, ``regs_ring_busy``, ``regs_load_soft_reset``
      - none
    * - Decimator
      - CIC and FIR response behind the 64-sample excision delay line, saturation, run and clear, timing branch
@@ -561,8 +561,8 @@ lists behind a changed unit or model whenever that unit or model changes.
      - ``rhythm_pause``, ``rhythm_runs``, ``rhythm_bigeminy``, ``rhythm_heart_rate``, ``rhythm_interrupts``, ``rhythm_pacer``, ``rhythm_enables``, ``rhythm_clamps``, ``rhythm_fifo_full``, ``rhythm_clear``, ``rhythm_reset``, ``rhythm_long_run``, ``rhythm_drop_saturate``, ``rhythm_random``, ``rhythm_random_seed7``
      - none
    * - Record writer
-     - rings, errors, full rings and FIFOs, burst limits, drain, snippets
-     - ``record_writer_basic``, ``record_writer_random``, ``record_writer_random_seed5``, ``record_writer_errors``, ``record_writer_full_ring``, ``record_writer_fifo_full``, ``record_writer_burst_limit_1``, ``record_writer_burst_limit_2``, ``record_writer_burst_clamp_0``, ``record_writer_burst_clamp_9``, ``record_writer_drain``, ``record_writer_drain_seed9``, ``record_writer_enable``, ``record_writer_reset``, ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_busy``, ``record_writer_snippet_drain``, ``record_writer_snippet_enable``
+     - rings, errors, full rings and FIFOs, burst limits, drain, snippets, the ring busy bit
+     - ``record_writer_basic``, ``record_writer_random``, ``record_writer_random_seed5``, ``record_writer_errors``, ``record_writer_full_ring``, ``record_writer_fifo_full``, ``record_writer_burst_limit_1``, ``record_writer_burst_limit_2``, ``record_writer_burst_clamp_0``, ``record_writer_burst_clamp_9``, ``record_writer_drain``, ``record_writer_drain_seed9``, ``record_writer_enable``, ``record_writer_reset``, ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_busy``, ``record_writer_snippet_drain``, ``record_writer_snippet_enable``, ``record_writer_busy``, ``record_writer_busy_error``, ``record_writer_busy_drain``
      - none
    * - Record model
      - the rhythm and snippet models against their pages and the rhythm RTL
