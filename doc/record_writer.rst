@@ -53,6 +53,9 @@ Ports
    * - ``ring_head_o``, ``ring_drops_o``, ``ring_failed_o``, ``ring_error_valid_o``, ``ring_error_index_o``
      - out
      - ring status read through ``RING_HEAD``, ``RING_DROPS``, ``RING_FAILED`` and ``RING_ERROR``
+   * - ``ring_busy_o``
+     - out
+     - per ring, from a flop, read through ``RING_CTRL.BUSY``
    * - ``ring_record_o``, ``ring_drop_o``, ``ring_error_o``
      - out
      - single-cycle pulses for interrupts 0 to 2, 3 and 4
@@ -175,6 +178,55 @@ fewer than that number. A snippet starts with its first address. If many
 records fail while the head is held, the ring's records wait in its FIFO and
 further arrivals are dropped for a full FIFO.
 
+Ring busy
+---------
+
+Each ring state keeps a count of its admitted records that are neither
+complete nor discarded. An admission adds one, and a completion (of either
+enable) or a discard subtracts one, so the count covers records in the FIFO,
+a held snippet and records awaiting responses. ``ring_busy_o`` is a flop that
+holds, from the cycle after each edge, whether any of these holds:
+
+- the count is not zero,
+- the head differs from the next slot to complete, so a complete record
+  still waits for its head step (also when the head is held before a failed
+  record), or
+- ``RING_ERROR`` holds a failure.
+
+The flop takes the next values of the count, the pointers and the error
+register, so it always equals this function of the registers it follows and
+adds no logic to the register read path. With the timing of the Publication
+section this gives the following cycles, for an admission in cycle ``a``, a
+completing response in cycle ``b`` and a clear pulse in cycle ``k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``ring_busy_o``
+   * - a record admitted in cycle ``a``
+     - 1 from ``a + 1``
+   * - the response completing the last record, OKAY, in cycle ``b``
+     - 0 from ``b + 2``, the first cycle in which ``RING_HEAD`` shows the final index
+   * - the same response with an error and ``RING_ERROR`` empty
+     - stays 1, because the record's index is latched in ``RING_ERROR`` in the cycle ``RING_HEAD`` moves
+   * - ``error_clear_i`` in cycle ``k`` with no failed record held at the head
+     - 0 from ``k + 1``, the first cycle in which ``RING_ERROR`` reads clear
+   * - the response completing the last record of an earlier enable in cycle ``b``
+     - 0 from ``b + 1``
+   * - the discard of the last record of an earlier enable in cycle ``b``
+     - 0 from ``b + 1``
+   * - ``clear_i`` in cycle ``k``
+     - 0 from ``k + 1`` unless ``RING_ERROR`` holds a failure or the head still steps past records completed before the clear
+
+The drain never waits for ``ring_busy_o``. Because no response is
+outstanding when ``clear_i`` comes, the clear sets the count to 0, and every
+record it drops is counted in ``RING_DROPS`` as below. The head has then
+reached the last completed record unless it is held before a failed record,
+which needs ``RING_ERROR`` to be occupied. Assertions check that the count
+never goes below zero or above its bound and is 0 after a clear, and that
+the flop matches its function.
+
 Drain and soft reset
 --------------------
 
@@ -215,9 +267,14 @@ A snippet admitted before the enable whose first address has not been
 issued is discarded when that address would be issued. Its words are then
 taken from the snippet FIFO as they arrive without being written, and it
 counts in ``RING_DROPS`` once. Records already being written are finished on
-the bus, but their responses no longer move the head. Clearing
-``RING_CTRL.ENABLE`` only stops admission. Records admitted earlier are still
-written and published.
+the bus, in their slots under the unchanged ``RING_BASE``, but their
+responses no longer move the head. These records keep ``ring_busy_o`` high
+until each has completed or been discarded. A complete record still waiting
+for its head step, and failed records waiting at the head, are forgotten by
+the enable without being published, and ``RING_ERROR`` keeps its value.
+Clearing ``RING_CTRL.ENABLE`` only stops admission. Records admitted earlier
+are still written and published under the rules of the Publication section,
+and ``RING_BASE`` and ``RING_SIZE`` cannot change until ``ring_busy_o`` falls.
 
 Snippet reader
 --------------
@@ -336,6 +393,11 @@ injected SLVERR responses. A cycle model of the rings written from the records
 page and this page predicts every admission, sequence number, slot,
 ``RING_DROPS``, ``RING_FAILED``, ``RING_ERROR``, drop and error pulse exactly,
 and checks every publication against the memory contents and the hold rule.
+It also predicts ``ring_busy_o`` in every cycle from its own ring state:
+admitted records not yet past the head, a set ``RING_ERROR``, and records of
+an earlier enable that are still queued or awaiting their responses. The
+model follows a record of an earlier enable to its slot only when all of its
+data was sent before the enable, so the tests enable a ring again only then.
 It matches data beats to address bursts, so it follows the interleaving of
 snippet bursts with the other records.
 The snippet tests add a snippet reader fed by a behavioural history with its
@@ -396,6 +458,15 @@ stated above.
    * - ``snippet_enable``
      - snippet ring disabled and enabled again in the two cycles after each of five admissions
      - the five held snippets are discarded unwritten and counted, later snippets start again at slot 0
+   * - ``busy``
+     - an event in the cycle its ring is disabled, then an enable while an event awaits its response, then random traffic
+     - busy rises in the cycle after the admission and falls in the first cycle with the final head, the earlier event is written in its slot and not published, and busy falls in the cycle after its response
+   * - ``busy_error``
+     - one failed event with the ring disabled, then a failed event held at the head with three events behind it, then random traffic
+     - busy stays high while ``RING_ERROR`` is set and falls in the cycle after the clear pulse, and after the held failure it falls in the first cycle with the final head and a clear error register
+   * - ``busy_drain``
+     - soft resets with responses held past the drain start, one of them with a failure latched, a failed beat held at the head and four bursts outstanding
+     - busy is low in the cycle after a clear with no failure, and after a clear with a failure it stays high with ``RING_ERROR`` kept until both failures are cleared
 
 Results
 ^^^^^^^
