@@ -271,10 +271,10 @@ The two-flop reset synchronizer is left to the top level.
 
 | Unit | Cells | Area (um2) | Setup slack WC / BC | Hold slack WC / BC | Hold buffers | Result | RTL | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rbl_snippet_reader` | 2,780 | 447 | 47.8 / 48.1 ns | 69.1 / 20.2 ps | 904 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_snippet_reader` |
-| `rbl_regs` | 4,726 | 893 | 47.2 / 47.8 ns | 66.1 / 18.5 ps | 2,092 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_regs` |
-| `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 229 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_rhythm` |
-| `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 768 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_signal_quality` |
+| `rbl_snippet_reader` | 2,780 | 447 | 47.8 / 48.1 ns | 69.1 / 20.2 ps | 905 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_snippet_reader` |
+| `rbl_regs` | 4,699 | 890 | 47.3 / 47.8 ns | 61.5 / 18.5 ps | 2,104 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_regs` |
+| `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 237 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_rhythm` |
+| `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 775 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_signal_quality` |
 | `rbl_record_writer` | 22,438 | 3,769 | 46.8 / 47.6 ns | 56.8 / 17.4 ps | 7,255 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_record_writer` |
 | `rbl_cond_engine` | 23,721 | 3,463 | 47.7 / 48.0 ns | 76.7 / 20.4 ps | 329 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_cond_engine` |
 | `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_output` |
