@@ -16,13 +16,17 @@ build_limit=${GATES_BUILD_LIMIT:-10800}
 test_limit=${GATES_TEST_LIMIT:-21600}
 cd "$root"
 mkdir -p "$work"
+rm -f "$work"/*.time
 
-# Limit a step in CPU seconds rather than wall time, because the machine is shared and a loaded
-# one only slows the step down
-limited() {
-  local seconds=$1
-  shift
-  (ulimit -t "$seconds" && exec "$@")
+# Run a step under a limit in CPU seconds rather than wall time, because the machine is shared and
+# a loaded one only slows the step down. GNU time keeps the wall and CPU seconds, children
+# included, and the peak memory of the largest process.
+timed() {
+  local name=$1
+  local seconds=$2
+  shift 2
+  "$gnu_time" -f '%e %U %S %M' -o "$work/$name.time" \
+    bash -c 'ulimit -t "$1" && shift && exec "$@"' limited "$seconds" "$@"
 }
 
 # Name a status that the CPU limit caused
@@ -30,23 +34,22 @@ over_limit() {
   [[ $1 -eq 137 || $1 -eq 152 ]]
 }
 
-# Run a step and keep its wall and CPU seconds, children included
-timed() {
-  local name=$1
-  local TIMEFORMAT='%0R %0U %0S'
-  shift
-  { time "$@" 2>&3; } 3>&2 2> "$work/$name.time"
+# Print the wall and CPU seconds and the peak memory of a step
+took() {
+  tail -1 "$work/$1.time" | awk '{printf "%.0f s wall, %.0f s CPU, %.0f MB peak", $1, $2 + $3, $4 / 1024}'
 }
 
-# Print the wall and CPU seconds of a step
-took() {
-  local wall user system
-  read -r wall user system < "$work/$1.time"
-  echo "$wall s wall, $((user + system)) s CPU"
+# Stop a process and every process under it, the children first
+stop_tree() {
+  local child
+  for child in $(pgrep -P "$1"); do
+    stop_tree "$child"
+  done
+  kill "$1" 2> /dev/null
 }
 
 fail() {
-  [[ -n ${reset_pid:-} ]] && { pkill -P "$reset_pid"; kill "$reset_pid"; } 2> /dev/null
+  [[ -n ${reset_pid:-} ]] && stop_tree "$reset_pid"
   echo "gates: $1"
   echo "gates: FAIL"
   exit 1
@@ -59,6 +62,8 @@ read_mark=$(dirname "$netlist")/1_1_yosys_canonicalize.rtlil
 newer=$(find rtl syn/config.mk -newer "$read_mark" \( -name '*.sv' -o -name '*.f' -o -name '*.mk' \) | head -3 | tr '\n' ' ')
 [[ -z $newer ]] || fail "netlist older than $newer, run make synth BUILD=$build again"
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"
+gnu_time=/usr/bin/time
+"$gnu_time" -f '%M' -o /dev/null true 2> /dev/null || fail "no GNU time in /usr/bin to measure the steps"
 cells=$(ls "$stdcell"/*RVT*.v 2> /dev/null)
 sequential=$(ls "$stdcell"/*SEQ_RVT*.v 2> /dev/null)
 sequential_lib=$(ls "$libs"/asap7sc7p5t_SEQ_RVT_TT_*.lib 2> /dev/null | head -1)
@@ -75,13 +80,13 @@ echo "gates: $netlist, $instances cells and $macros RAM macros"
 reset_check() {
   local status
   # shellcheck disable=SC2086
-  timed reset_build limited "$build_limit" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset -I dv/gates \
+  timed reset_build "$build_limit" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset -I dv/gates \
     dv/gates/tb_gates_reset.sv "$netlist" $ram_models $cells > "$work/reset_build.log" 2>&1
   status=$?
   grep -v "sorry: ifnone with an edge-sensitive path" "$work/reset_build.log" | tail -20
   [[ $status -eq 0 && -s $work/reset.vvp ]] || { echo "gates reset: Icarus build failed (status $status)"; return 1; }
   echo "gates reset: built in $(took reset_build)"
-  timed reset_run limited "$reset_limit" vvp -n "$work/reset.vvp"
+  timed reset_run "$reset_limit" vvp -n "$work/reset.vvp"
   status=$?
   echo "gates reset: ran in $(took reset_run)"
   over_limit $status && echo "gates reset: stopped at its limit of $reset_limit CPU seconds"
@@ -112,7 +117,7 @@ for udp in dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 d
   guards="$guards -D_udp_def_altos_$udp"
 done
 flat=$work/rbl_top_flat.v
-timed flatten limited "$build_limit" yosys -q -p "read_verilog $guards $combinational; \
+timed flatten "$build_limit" yosys -q -p "read_verilog $guards $combinational; \
   read_liberty -ignore_miss_func $sequential_lib; read_liberty -lib $libs/fakeram7_2048x39.lib; \
   read_liberty -lib $libs/fakeram7_128x64.lib; \
   read_verilog $netlist; hierarchy -top rbl_top; flatten -noscopeinfo; rename -hide w:* c:*; \
@@ -123,19 +128,22 @@ status=$?
 flat_cells=$(awk '$NF == "cells" {print $1; exit}' "$work/flat_stat.txt")
 echo "gates: flattened to $flat_cells Yosys cells in $(took flatten)"
 
-# Verilate and compile the top-level test apart, to time each step
+# Verilate and compile the top-level test apart, to time each step. Verilator is asked for
+# functions of about 500 statements, because by default it writes functions of some 12,000 lines
+# for a flat netlist and GCC slows down on them far more than linearly. On a unit netlist of
+# 41,000 gates this cut the C++ compile by a third and did not slow the simulation.
 echo "gates: verilating the top-level test"
 rm -rf "$work/tb_gates"
 mkdir -p "$work/tb_gates"
 # shellcheck disable=SC2086
-timed verilate limited "$build_limit" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+timed verilate "$build_limit" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -O2 -j "$jobs" --output-groups $((jobs * 8)) \
-  -CFLAGS -fno-var-tracking -f dv/gates/tb_gates.f "$flat" $ram_models --top-module tb_gates \
-  -Mdir "$work/tb_gates" -o Vtb_gates > "$work/tb_gates/build.log" 2>&1
+  --output-split-cfuncs 500 -CFLAGS -fno-var-tracking -f dv/gates/tb_gates.f "$flat" $ram_models \
+  --top-module tb_gates -Mdir "$work/tb_gates" -o Vtb_gates > "$work/tb_gates/build.log" 2>&1
 status=$?
 if [[ $status -eq 0 ]]; then
   echo "gates: verilated in $(took verilate), compiling on $jobs jobs"
-  timed compile limited "$build_limit" make -C "$work/tb_gates" -f Vtb_gates.mk -j "$jobs" \
+  timed compile "$build_limit" make -C "$work/tb_gates" -f Vtb_gates.mk -j "$jobs" \
     OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2 Vtb_gates >> "$work/tb_gates/build.log" 2>&1
   status=$?
 fi
@@ -145,7 +153,7 @@ if [[ $status -ne 0 || ! -x $work/tb_gates/Vtb_gates ]]; then
   echo "gates: Verilator build failed (status $status)"
 else
   echo "gates: compiled in $(took compile), running the test"
-  timed test limited "$test_limit" "$work/tb_gates/Vtb_gates" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  timed test "$test_limit" "$work/tb_gates/Vtb_gates" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     | tee "$work/tb_gates.log"
   status=${PIPESTATUS[0]}
   echo "gates: top-level test ran in $(took test)"
@@ -161,6 +169,11 @@ cat "$work/reset.log"
 reset_result=FAIL
 [[ $status -eq 0 ]] && grep -q "^gates reset: PASS" "$work/reset.log" && reset_result=PASS
 echo "gates: reset check $reset_result"
+
+# Print the figures of every step that ran
+for step in reset_build reset_run flatten verilate compile test; do
+  [[ -s $work/$step.time ]] && echo "gates: step $step took $(took $step)"
+done
 
 echo "gates: $instances cells, reset check $reset_result, top-level test $test_result"
 [[ $reset_result == PASS && $test_result == PASS ]] || { echo "gates: FAIL"; exit 1; }
