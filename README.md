@@ -157,8 +157,8 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms for the CIC and FIR stages | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured), plus exactly 4.0 ms (32,768 cycles) in the excision delay line | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 303,505 cells, 75,619 um2 with 10 `fakeram7_2048x39` and 10 `fakeram7_128x64` macros (275,405 cells and 71,389 um2 before pacer excision) | `make synth` |
-| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 47.6 ns on data paths and 10.0 ns on the reset recovery check, whose net is driven by one unbuffered inverter before placement; hold slack 0.0 ps | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 302,783 cells, 75,601 um2 with 10 `fakeram7_2048x39` and 10 `fakeram7_128x64` macros, on RTL 1fda4ef | `make synth` |
+| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 9.4 ns, on RTL 1fda4ef. The ten worst paths all start at the reset synchronizer, whose output net has no buffer before placement, and the report lists no other path. Hold slack 0.0 ps. On RTL 384dbe8 the worst data path had 47.6 ns | `make synth` |
 | Top-level simulation speed | | 130 CPU seconds per simulated second with coverage counting and 149 without, against 151 and 168 for a run alongside it of the testbench without link-time optimisation and with waiting pin drivers. Measured on `top_smoke` (4.44 s simulated) by the `make test` runner, three simulations at a time on an 8-core machine loaded by other jobs, so an idle core needs fewer CPU seconds | `top_smoke` |
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make mutants` time | | 622 CPU seconds (504 user and 117 system) and 5.2 minutes for 39 rows, all killed, with `JOBS=2` from an empty ccache on an 8-core machine shared with other jobs (65 % ccache hits). The earlier runner, with coverage counters and the product C++ levels, took 1,866 CPU seconds and 33 minutes in the same way, 784 of them in the three pacer builds | `/usr/bin/time -v make mutants BUILD=build JOBS=2` |
@@ -168,7 +168,7 @@ Every figure below was measured by `make test` in the test named, except where t
 ## Layout
 
 `make pnr` (outside CI) lays out the design unit by unit with the stock
-OpenROAD flow for ASAP7, because the whole block (303,505 cells in `make synth`) is far past
+OpenROAD flow for ASAP7, because the whole block (302,783 cells in `make synth`) is far past
 the 40,000 cells that the flow routes in a session. Every unit uses one
 configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/constraints.sdc`). `make pnr UNIT=rbl_regs` lays out one unit, and
@@ -322,21 +322,27 @@ limit fails. The limits count CPU seconds (`GATES_RESET_LIMIT`,
 21,600), so a loaded machine slows a step down without failing it. The script
 prints the wall and CPU time of every step.
 
-| Step | Result | Wall time |
-| --- | --- | --- |
-| Icarus build of the reset check | built | 55 s (25 s of CPU) |
-| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 242 s (111 s of CPU) |
-| Yosys flattening and ABC mapping | 326,644 Yosys cells | 574 s (531 s of CPU) |
-| Verilator | stopped after a few seconds | |
-| C++ compile and top-level test `gates` | not started | |
+| Step | Result | Wall time | CPU | Peak memory |
+| --- | --- | --- | --- | --- |
+| Icarus build of the reset check | built | 36 s | 27 s | 3.4 GB |
+| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 154 s | 94 s | 1.3 GB |
+| Yosys flattening and ABC mapping | 328,083 Yosys cells | 387 s | 341 s | 4.9 GB |
+| Verilator, with C++ functions split at 500 statements | 111 MB of C++ | 132 s | 133 s | 1.8 GB |
+| C++ compile on two jobs | built | 194 s | 260 s | 0.8 GB |
+| Top-level test `gates` | PASS, 9,939,542 cycles (1.21 s of ECG), the beat record equal to the reference model | 2,358 s | 2,334 s | 18 MB |
 
-The rows were measured by `make gates JOBS=2` under `nice -n 10` on the
-netlist of `make synth` (303,505 cells, RTL 384dbe8), while other jobs shared
-the eight cores. The run was stopped in its Verilator step to free memory for
-a unit layout in detailed routing, so the top-level test on the netlist has not
-run (see the known issues). An earlier netlist (347,776 cells) needed 5.5 GB in
-the Yosys step, 115 MB of C++ from Verilator, and more than 1,500 s for a C++
-compile on four jobs that did not finish.
+The rows were measured by `make gates BUILD=build JOBS=2` under `nice -n 10`
+on the netlist of `make synth` for RTL 1fda4ef (302,783 cells, 75,601 um2,
+worst setup slack 9,404 ps and hold slack 0.0 ps at the slow corner; the
+synthesis took 546 s of wall time, 573 s of CPU and 6.1 GB), while unit
+layouts shared the eight cores. The whole `make gates` took 51 minutes and
+3,191 CPU seconds, and its largest process 5.0 GB. The reset check runs beside
+the flattening, so about 6.2 GB were in use together. The same test on the RTL
+gave the same two fiducials, one verdict and one record, and `rsync_o` rose in
+the same two cycles. The figures were taken with the script just before a
+comment and line wrap of its Verilator command, with the same flags. The later
+RTL changes (the loader's drain, the ring busy bit and the coverage rewrite of
+five functions) were not synthesized.
 
 ## Repository
 
