@@ -31,6 +31,7 @@ package rbl_env_pkg;
   `include "rbl_feature_model.svh"
   `include "rbl_tree_model.svh"
   `include "rbl_ring_model.svh"
+  `include "rbl_access_model.svh"
   `include "rbl_beat_model.svh"
   `include "rbl_rhythm_model.svh"
   `include "rbl_snippet_model.svh"

@@ -8,6 +8,7 @@ class rbl_scoreboard;
   rbl_axi_memory memory;
   rbl_record_checker record_checker;
   rbl_pacer_checker pacer_checker;
+  rbl_access_model access;
 
   // Results
   int unsigned errors;
@@ -46,8 +47,9 @@ class rbl_scoreboard;
   longint latency_sum;
   bit print_latency = 1;
 
-  // Wakes tests that wait for an allocation
+  // Wakes tests that wait for an allocation or a beat record admitted to its ring
   event allocated;
+  event beat_admitted;
 
   // Latest tick bus strobe, for reads that must fall between two ticks
   event ticked;
@@ -71,6 +73,7 @@ class rbl_scoreboard;
     rings[2] = new("snippets", rbl_snippet_model::Words);
     record_checker = new(this, memory, beat.lifting);
     pacer_checker = new(this);
+    access = new();
   endfunction
 
   // Report one mismatch as a short case
@@ -100,6 +103,7 @@ class rbl_scoreboard;
     awaiting_alloc = 0;
     tick_since_reset = 0;
     forget_beats_in_flight();
+    access.hard_reset();
   endfunction
 
   // Soft reset clear pulse
@@ -110,6 +114,8 @@ class rbl_scoreboard;
     beat.abort_load();
     beat.reset(0);
     record_checker.soft_clear(cycle);
+    access.clear(cycle);
+    take_access_problems();
     work_tick = -1;
     awaiting_alloc = 0;
     tick_since_reset = 0;
@@ -311,7 +317,7 @@ class rbl_scoreboard;
 
     // Records go to the beat ring
     rbl_ring_model::beat_words(expected, words);
-    void'(rings[0].offer(words, record));
+    if (rings[0].offer(words, record)) ->beat_admitted;
     record_checker.beat_record(expected, beat.pre_fiducial, record.sequence_number, cycle);
   endfunction
 
@@ -322,7 +328,8 @@ class rbl_scoreboard;
       record_checker.check_head(ring, head, cycle);
       return;
     end
-    while (model.enabled && model.head != head) begin
+    // Records admitted before ENABLE was cleared are still published, so follow the head while disabled too
+    while (model.size > 0 && model.head != head) begin
       rbl_ring_model::record_t record;
       if (model.written.size() == 0 && !(model.orphans.size() > 0 && model.orphans[0].index == model.head)) begin
         fail("ring", $sformatf("%s head moved to %0d past the records written", model.name, head));
@@ -343,6 +350,29 @@ class rbl_scoreboard;
       records++;
       model.head = (model.head + 1) % model.size;
     end
+  endfunction
+
+  // Register accesses against the access model
+  function void check_access(apb_req_t request, apb_rsp_t response, logic [NumRings-1:0] error_valid,
+                             logic [NumRings-1:0][RingIndexWidth-1:0] head);
+    int unsigned unpublished[NumRings];
+    foreach (rings[r]) unpublished[r] = rings[r].written.size();
+    access.access(cycle, request, response, error_valid, head, unpublished);
+    take_access_problems();
+  endfunction
+
+  function void access_step(bit load_pulse, bit load_result);
+    access.step(cycle, load_pulse, load_result);
+    take_access_problems();
+  endfunction
+
+  function void ring_head_moved(int unsigned ring);
+    access.head_moved(ring, cycle);
+    take_access_problems();
+  endfunction
+
+  function void take_access_problems();
+    while (access.problems.size() > 0) fail("apb", access.problems.pop_front());
   endfunction
 
   // Loads
@@ -424,6 +454,9 @@ class rbl_scoreboard;
     if (latency_count > 0)
       $display("scoreboard: verdict after last post: max %0d cycles, mean %0d cycles over %0d verdicts (budget %0d)",
                latency_max, latency_sum / latency_count, latency_count, VerdictBudget);
+    access.finish(cycle);
+    take_access_problems();
+    access.report();
     record_checker.report();
     pacer_checker.report();
     $display("scoreboard: %0d mismatches", errors);

@@ -92,6 +92,7 @@ module tb_top;
   logic drain_seen = 0;
   int unsigned reset_low_cycles;
   logic [RingIndexWidth-1:0] head_seen = '0;
+  logic [NumRings-1:0][RingIndexWidth-1:0] ring_heads_seen = '0;
   longint max_cycles = 2_000_000_000;
 
   // Run the testbench work of every cycle from this one static block, to avoid the scheduling
@@ -114,6 +115,7 @@ module tb_top;
       reset_low_cycles = 0;
       mod_clk_seen = 0;
       head_seen = '0;
+      ring_heads_seen = '0;
       drain_seen = 0;
     end else begin
       if (in_reset && reset_low_cycles < 2) check_quiet($sformatf("%0d cycles after rst_ni rose", reset_low_cycles));
@@ -123,6 +125,16 @@ module tb_top;
       // Published records, ahead of a clear in the same cycle
       if (dut.hw2reg.ring_head[0] != head_seen) scoreboard.check_head(0, dut.hw2reg.ring_head[0]);
       head_seen = dut.hw2reg.ring_head[0];
+
+      // Head moves, load pulses and register accesses for the access model, ahead of a clear in the same cycle
+      for (int r = 0; r < NumRings; r++)
+        if (dut.hw2reg.ring_head[r] != ring_heads_seen[r]) begin
+          scoreboard.ring_head_moved(r);
+          ring_heads_seen[r] = dut.hw2reg.ring_head[r];
+        end
+      scoreboard.access_step(dut.reg2hw.model_load, dut.model_accepted || dut.model_rejected);
+      if (apb_if.req.psel && apb_if.req.penable && apb_if.rsp.pready)
+        scoreboard.check_access(apb_if.req, apb_if.rsp, dut.hw2reg.ring_error_valid, dut.hw2reg.ring_head);
 
       if (dut.reg2hw.clear) scoreboard.soft_clear();
       if (dut.reg2hw.drain && !drain_seen) scoreboard.beat.abort_load();
