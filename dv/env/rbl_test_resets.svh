@@ -27,6 +27,10 @@ class rbl_test_resets extends rbl_test_base;
   load_reason_e expected_reason;
   int unsigned verdicts_after_reset;
 
+  // Model loads written during a soft reset and in the first cycle after its clear
+  int unsigned loads_refused;
+  bit load_after_clear;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                bit use_soft_reset, reset_case_e reset_case = ResetLoadAndRecord);
     super.new(tb, apb, memory, scoreboard);
@@ -206,6 +210,80 @@ class rbl_test_resets extends rbl_test_base;
     if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
   endtask
 
+  // Write MODEL_LOAD while a soft reset runs, then again in the first cycle after the clear, which needs a
+  // drain as long as the one before
+  task load_around_soft_reset();
+    rbl_image_builder builder = random_model(16'h0708, 12, 8, 4);
+    bit [31:0] image[$];
+    bit [31:0] address = next_model_address();
+    longint drain_cycles = scoreboard.access.clear_cycle - scoreboard.access.soft_reset_write_cycle;
+    longint clear_due;
+    int unsigned results = scoreboard.loads_accepted + scoreboard.loads_rejected;
+    int unsigned pulses = scoreboard.access.load_pulses;
+    int unsigned saved_idle = apb.max_idle;
+    logic [31:0] value;
+    load_reason_e expected;
+    bit error;
+
+    // Stage a small model and clear its interrupts
+    builder.build(image);
+    memory.load(address, image);
+    expected = scoreboard.beat.stage_load(image);
+    write_register("MODEL_ADDR", address);
+    write_register("IRQ_STATUS", 32'h460);
+    apb.max_idle = 0;
+
+    // Start a soft reset and write MODEL_LOAD during its drain
+    clears_before = scoreboard.clears;
+    apb.write(apb.address_of("CTRL"), 32'h2, error);
+    if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
+    clear_due = scoreboard.access.soft_reset_write_cycle + drain_cycles;
+    apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
+    $display("test %s: MODEL_LOAD written in cycle %0d of a soft reset whose clear is due in cycle %0d%s", name,
+             scoreboard.access.load_write_cycle, clear_due, error ? ", refused" : ", accepted");
+    if (!error || dut_cleared())
+      scoreboard.fail("load", $sformatf("MODEL_LOAD written during the soft reset in cycle %0d completed without pslverr",
+                                        scoreboard.access.load_write_cycle));
+    else loads_refused++;
+
+    // Place the next access phase in the first cycle after the clear
+    if (clear_due - 2 <= tb.cycle) begin
+      scoreboard.fail("test", $sformatf("a drain of %0d cycles leaves no time to place the second write", drain_cycles));
+      apb.max_idle = saved_idle;
+      return;
+    end
+    wait_cycles(clear_due - 4 - tb.cycle);
+    while (tb.cycle < clear_due - 1) next_cycle();
+    apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
+    apb.max_idle = saved_idle;
+    $display("test %s: clear in cycle %0d, MODEL_LOAD written in cycle %0d%s", name, scoreboard.access.clear_cycle,
+             scoreboard.access.load_write_cycle, error ? ", refused" : ", accepted");
+    if (!dut_cleared() || scoreboard.access.clear_cycle != clear_due)
+      scoreboard.fail("test", $sformatf("the clear came in cycle %0d, not in cycle %0d as the drain before", scoreboard.access.clear_cycle,
+                                        clear_due));
+    else if (scoreboard.access.load_write_cycle != clear_due + 1)
+      scoreboard.fail("test", $sformatf("the second MODEL_LOAD write came in cycle %0d, not in cycle %0d", scoreboard.access.load_write_cycle,
+                                        clear_due + 1));
+    else if (error)
+      scoreboard.fail("load", $sformatf("MODEL_LOAD written in cycle %0d, the first after the clear, was refused", clear_due + 1));
+
+    // Expect exactly one load, ended normally with its status and interrupt
+    wait_load(results);
+    repeat (4) next_cycle();
+    apb.get_register("MODEL_STATUS", value);
+    $display("test %s: load after the clear ended with MODEL_STATUS 0x%08x, %0d load pulses since the soft reset", name, value,
+             scoreboard.access.load_pulses - pulses);
+    if (scoreboard.access.load_pulses != pulses + 1 || scoreboard.loads_accepted + scoreboard.loads_rejected != results + 1)
+      scoreboard.fail("load", $sformatf("%0d load pulses and %0d results, expected one of each", scoreboard.access.load_pulses - pulses,
+                                        scoreboard.loads_accepted + scoreboard.loads_rejected - results));
+    if (value[0] || value[11:8] != expected || value[1] != (expected == LoadOk))
+      scoreboard.fail("load", $sformatf("MODEL_STATUS 0x%08x after the load, expected reason %0d", value, expected));
+    apb.get_register("IRQ_STATUS", value);
+    if (value[5] != (expected == LoadOk) || value[6] != (expected != LoadOk))
+      scoreboard.fail("load", $sformatf("IRQ_STATUS 0x%08x after the load, expected bit %0d", value, expected == LoadOk ? 5 : 6));
+    else load_after_clear = !error;
+  endtask
+
   // The clear pulse as the scoreboard saw it
   function bit dut_cleared();
     return scoreboard.clears != clears_before;
@@ -326,8 +404,10 @@ class rbl_test_resets extends rbl_test_base;
     if (short_form) begin
       next_cycle();
       $display("test %s: %s reset with nothing in flight", name, use_soft_reset ? "soft" : "hard");
-      if (use_soft_reset) soft_reset_exact(0, clear_delay);
-      else begin
+      if (use_soft_reset) begin
+        soft_reset_exact(0, clear_delay);
+        load_around_soft_reset();
+      end else begin
         assert_hard_reset();
         release_hard_reset();
         setup();
@@ -391,6 +471,11 @@ class rbl_test_resets extends rbl_test_base;
       if (!short_form) return 1;
       $display("test %s: %0d resets on a fiducial, %0d verdicts after the last one", name, fiducial_resets,
                verdicts_after_reset);
+      if (use_soft_reset) begin
+        $display("test %s: %0d MODEL_LOAD writes refused during a soft reset, load from the first cycle after the clear %s",
+                 name, loads_refused, load_after_clear ? "ended normally" : "failed");
+        if (loads_refused != 1 || !load_after_clear) return 0;
+      end
       return fiducial_resets == meets.size() && verdicts_after_reset >= 2;
     end
     $display("test %s: %0d resets on a fiducial, %0d verdicts, fiducial %0d cycles after its tick strobe", name,
