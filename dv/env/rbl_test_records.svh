@@ -59,6 +59,17 @@ class rbl_test_records extends rbl_test_base;
   int unsigned soft_resets;
   int unsigned snippet_holds;
 
+  // Beat ring moved in mid-traffic, and the first write burst that may use its new place
+  bit [31:0] moved_base = 32'h0001_8FC0;
+  int unsigned moved_size = 3;
+  bit [31:0] old_base;
+  int unsigned old_size;
+  bit moved;
+  int unsigned moved_burst;
+  int unsigned moves_refused;
+  int unsigned busy_polls;
+  int unsigned records_at_move;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory,
                rbl_scoreboard scoreboard, records_e kind, int unsigned bpm = 60);
     super.new(tb, apb, memory, scoreboard);
@@ -414,6 +425,133 @@ class rbl_test_records extends rbl_test_base;
     unlock();
   endtask
 
+  // Disable the beat ring with a record held on the bus, try to move it while BUSY reads 1, wait for BUSY 0,
+  // then move and enable it
+  task move_beat_ring(real limit_s);
+    rbl_ring_model model = scoreboard.rings[0];
+    int unsigned saved_w = memory.w_stall;
+    int unsigned saved_b = memory.b_stall;
+    longint stop;
+    logic [31:0] value;
+    bit admitted = 0;
+    bit error;
+
+    // Hold the next admitted beat record on the bus
+    fork
+      begin
+        fork
+          begin
+            @(scoreboard.beat_admitted);
+            admitted = 1;
+          end
+          wait_until(limit_s);
+        join_any
+        disable fork;
+      end
+    join
+    if (!admitted) begin
+      scoreboard.fail("ring move", "no beat record admitted to hold on the bus");
+      return;
+    end
+    memory.w_stall = 100;
+    memory.b_stall = 100;
+    lock();
+    old_base = ring_bases[0];
+    old_size = ring_sizes[0];
+    $display("test %s: WREADY and BVALID held with %0d beat records admitted and unpublished at cycle %0d", name,
+             model.written.size(), tb.cycle);
+
+    // Clear ENABLE and try the move while the record is in flight
+    apb.write_register("RING_CTRL", 0, error, 0);
+    model.disable_ring();
+    if (error) scoreboard.fail("ring move", "RING_CTRL write of 0 refused");
+    apb.read_register("RING_CTRL", value, error, 0);
+    $display("test %s: RING_CTRL reads 0x%08x with %0d beat records unpublished", name, value, model.written.size());
+    if (value[1] != (model.written.size() > 0))
+      scoreboard.fail("ring move", $sformatf("RING_CTRL reads 0x%08x with %0d admitted beat records unpublished", value,
+                                             model.written.size()));
+    apb.write_register("RING_BASE", moved_base, error, 0);
+    if (error) moves_refused++;
+    else scoreboard.fail("ring move", $sformatf("RING_BASE write of 0x%08x accepted with %0d beat records unpublished",
+                                                moved_base, model.written.size()));
+    apb.write_register("RING_SIZE", moved_size, error, 0);
+    if (error) moves_refused++;
+    else scoreboard.fail("ring move", $sformatf("RING_SIZE write of %0d accepted with %0d beat records unpublished",
+                                                moved_size, model.written.size()));
+
+    // Release the bus and poll until BUSY falls, clearing RING_ERROR when it is set
+    memory.w_stall = saved_w;
+    memory.b_stall = saved_b;
+    stop = tb.cycle + 400000;
+    do begin
+      apb.read_register("RING_CTRL", value, error, 0);
+      busy_polls++;
+      if (value[1]) begin
+        logic [31:0] latched;
+        apb.read_register("RING_ERROR", latched, error, 0);
+        if (latched[31]) begin
+          write_register("RING_ERROR", 32'h8000_0000, 0);
+          error_clears++;
+        end
+      end
+    end while (value[1] && tb.cycle < stop);
+    $display("test %s: BUSY read 0 after %0d polls at cycle %0d, RING_HEAD at %0d, %0d beat records unpublished", name,
+             busy_polls, tb.cycle, model.head, model.written.size());
+    if (value[1]) scoreboard.fail("ring move", "BUSY still 1 400,000 cycles after the bus was released");
+
+    // Move the ring and enable it
+    moved_burst = memory.write_bursts;
+    apb.write_register("RING_BASE", moved_base, error, 0);
+    if (error) scoreboard.fail("ring move", "RING_BASE write refused after BUSY read 0");
+    apb.write_register("RING_SIZE", moved_size, error, 0);
+    if (error) scoreboard.fail("ring move", "RING_SIZE write refused after BUSY read 0");
+    write_register("RING_CTRL", 1, 0);
+    ring_bases[0] = moved_base;
+    ring_sizes[0] = moved_size;
+    model.enable(moved_base, moved_size);
+    memory.fill(moved_base, moved_size * model.record_words, 32'hDEAD_BEEF);
+    records.ring_enabled(0);
+    records_at_move = scoreboard.records;
+    moved = 1;
+    $display("test %s: beat ring moved from 0x%08x (%0d slots) to 0x%08x (%0d slots) at cycle %0d", name, old_base,
+             old_size, moved_base, moved_size, tb.cycle);
+    unlock();
+  endtask
+
+  function bit in_ring(bit [31:0] address, bit [31:0] base, int unsigned size, int unsigned words);
+    return address >= base && longint'(address) < longint'(base) + longint'(size) * words * 4;
+  endfunction
+
+  // Every data beat written lies in a ring, and the beat ring's old place is never written after the move
+  function bit check_write_places();
+    int unsigned outside = 0;
+    int unsigned old_place = 0;
+    int unsigned new_place = 0;
+    foreach (memory.write_log[i]) begin
+      rbl_axi_memory::write_beat_t beat = memory.write_log[i];
+      bit [31:0] address = beat.addr;
+      bit place;
+      if (beat.strb == 4'h0) continue;
+      place = in_ring(address, ring_bases[1], ring_sizes[1], EventRecordWords) ||
+          in_ring(address, ring_bases[2], ring_sizes[2], rbl_snippet_model::Words);
+      if (beat.burst < moved_burst && in_ring(address, old_base, old_size, BeatRecordWords)) place = 1;
+      if (beat.burst >= moved_burst && in_ring(address, moved_base, moved_size, BeatRecordWords)) begin
+        place = 1;
+        new_place++;
+      end
+      if (beat.burst >= moved_burst && in_ring(address, old_base, old_size, BeatRecordWords)) old_place++;
+      if (!place) begin
+        outside++;
+        if (outside <= 5)
+          $display("test %s: write burst %0d wrote 0x%08x at 0x%08x, outside every ring", name, beat.burst,
+                   beat.data, address);
+      end
+    end
+    $display("test %s: %0d beats written in the moved beat ring, %0d in its old place after the move, %0d outside every ring",
+             name, new_place, old_place, outside);
+    return outside == 0 && old_place == 0 && new_place > 0;
+  endfunction
+
   virtual task scenario();
     case (kind)
       RecordsPauseModel: load(rbl_rhythm_images::ventricular(16'h0501, 1));
@@ -476,6 +614,7 @@ class rbl_test_records extends rbl_test_base;
         real stop_reading = short_form ? 0.7 : 0.8;
         wait_until(first_beat + 0.3);
         for (int r = 0; r < NumRings; r++) inject[r] = 1;
+        if (short_form) move_beat_ring(first_beat + 1.2);
         wait_until(first_beat + stop_reading);
         reader_stopped = '{1, 1, 1};
         $display("test %s: software stops reading every ring", name);
@@ -673,6 +812,14 @@ class rbl_test_records extends rbl_test_base;
         ok &= expect_count("failed snippets", records.failed[2], 1, 1);
         ok &= expect_count("soft resets", soft_resets, 1, 1);
         ok &= expect_count("zero-strobe beats", memory.zero_strobe_beats, 0, 100000);
+        if (short_form) begin
+          $display("test %s: beat ring move refused %0d times, %0d BUSY polls, %0d beat records published after the move",
+                   name, moves_refused, busy_polls, scoreboard.records - records_at_move);
+          ok &= expect_count("ring moves", moved, 1, 1);
+          ok &= expect_count("refused base and size writes while BUSY", moves_refused, 2, 2);
+          ok &= expect_count("beat records published after the move", scoreboard.records - records_at_move, 1, 1000);
+          ok &= check_write_places();
+        end
       end
       // The short reset record needs a snippet after the reset, which its own class checks, rather than eight
       default: ok &= expect_count("snippets published", records.published[2], short_form ? 1 : 8, 1000);
