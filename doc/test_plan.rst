@@ -12,6 +12,35 @@ top-level test it also reads ``LEAD_JOINED``, ``RSYNC_LATE`` and
 ``LEAD_RESTORES`` just after a tick strobe and compares them with the model
 after that tick.
 
+Register accesses
+-----------------
+
+A passive monitor in ``tb_top`` hands every completed APB access, in its
+access-phase cycle, to the access model (``rbl_access_model``), which predicts
+the response of the guarded registers from the interface page in every
+top-level test:
+
+- ``STATUS`` bit 0 and ``CTRL`` bit 1 read 1 from the cycle after a soft reset
+  write up to and including the cycle of its clear.
+- A ``MODEL_LOAD`` write of 1 gets ``pslverr`` while a soft reset or a load
+  runs, and an accepted one is followed by the load pulse in the next cycle.
+  A load pulse without such a write fails. A write in the cycle of a load
+  result or the cycle after it is not predicted and is counted in the report.
+- A ``RING_BASE`` or ``RING_SIZE`` write gets ``pslverr`` while ``ENABLE`` is
+  1. A ``RING_CTRL`` write is never refused, and ``RING_CTRL``, ``RING_BASE``
+  and ``RING_SIZE`` read back what was accepted.
+
+``BUSY`` depends on when each record completes, which the model does not know
+to the cycle, so every ``BUSY`` value seen with ``ENABLE`` clear is checked
+against rules instead. A ``RING_BASE`` or ``RING_SIZE`` write with ``ENABLE``
+clear counts as a ``BUSY`` value too, 1 if refused. A value of 0 fails when
+``RING_ERROR`` holds a failed index in that cycle, when the beat ring model
+holds an admitted record that is not yet published, or when ``RING_HEAD``
+moves in a later cycle before ``ENABLE`` is set again. A value of 1 fails when
+a 0 follows with no head move between them, unless ``RING_ERROR`` was set or
+a soft reset clear came between. A 1 that is the last value before ``ENABLE``
+is set again or the test ends is not judged and is counted in the report.
+
 Running the tests
 -----------------
 
@@ -293,6 +322,12 @@ first cycle after it, then cuts a model load and a beat record burst as the
 full test does, and then meets one fiducial (``rst_ni``) or two (the clear in
 the cycle of a fiducial and in the cycle after one). It fails unless every
 reset that meets a fiducial does and two verdicts follow the last one.
+``top_soft_reset_short`` also writes ``MODEL_LOAD`` during a second soft
+reset with nothing in flight and needs ``pslverr`` and no load pulse. It then
+writes it again with the access phase in the cycle after the clear, placed
+by the length of the first drain, and needs the write accepted, exactly one
+load, a normal result in ``MODEL_STATUS`` and interrupt 5. The test fails if
+the clear or the write misses its cycle.
 ``top_hard_reset_snippet_short`` and ``top_records_busy_short`` cut a snippet
 burst as the last two rows do, on shorter records.
 
@@ -380,7 +415,7 @@ last feature.
      - the same reset in a snippet burst, with the record ended 2.9 s in, after the first snippet that follows the reset. It needs one snippet after the reset instead of eight in all.
    * - ``top_records_busy_short``
      - ``top_records_busy``
-     - the same error responses, full rings and soft reset in a snippet burst on ten beats instead of fourteen, with the readers stopped from 0.7 to 1.7 s after the first beat
+     - the same error responses, full rings and soft reset in a snippet burst on ten beats instead of fourteen, with the readers stopped from 0.7 to 1.7 s after the first beat. Before the readers stop, it also moves the beat ring in mid-traffic. It holds ``WREADY`` and ``BVALID`` low from the cycle a beat record is admitted, clears ``ENABLE`` and needs ``BUSY`` to read 1 and the ``RING_BASE`` and ``RING_SIZE`` writes to be refused. It then releases the bus and polls ``RING_CTRL``, clearing ``RING_ERROR`` when it is set, until ``BUSY`` reads 0. The new place (3 slots at 0x18FC0, across a 4 KB boundary) must then be accepted, and ``ENABLE`` is set again. It fails unless at least one beat record is published in the new ring and matches the model, every data beat written lies in one of the rings, and the old place is not written after the move
    * - ``top_missed_beat_short``
      - ``top_missed_beat``
      - the weak beat that only search-back finds, placed as the second real-time beat after a learning period of 680 ticks over one beat and scaled to 0.33 of the other beats instead of 0.4, with the record ended at the normal beat after it. It fails without a search-back beat.
