@@ -210,8 +210,8 @@ class rbl_test_resets extends rbl_test_base;
     if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
   endtask
 
-  // Write MODEL_LOAD while a soft reset runs, then again in the first cycle after the clear, which needs a
-  // drain as long as the one before
+  // Write MODEL_LOAD right after a soft reset write, which lands in the drain or in the cycle of the clear, then
+  // start another soft reset and write it in the first cycle after that clear, placed by the length of the first
   task load_around_soft_reset();
     rbl_image_builder builder = random_model(16'h0708, 12, 8, 4);
     bit [31:0] image[$];
@@ -233,37 +233,51 @@ class rbl_test_resets extends rbl_test_base;
     write_register("IRQ_STATUS", 32'h460);
     apb.max_idle = 0;
 
-    // Start a soft reset and write MODEL_LOAD during its drain
+    // Write MODEL_LOAD in the access after the soft reset write
     clears_before = scoreboard.clears;
     apb.write(apb.address_of("CTRL"), 32'h2, error);
     if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
-    clear_due = scoreboard.access.soft_reset_write_cycle + drain_cycles;
     apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
-    $display("test %s: MODEL_LOAD written in cycle %0d of a soft reset whose clear is due in cycle %0d%s", name,
-             scoreboard.access.load_write_cycle, clear_due, error ? ", refused" : ", accepted");
-    if (!error || dut_cleared())
+    while (!dut_cleared() && tb.cycle < scoreboard.access.soft_reset_write_cycle + 100000) next_cycle();
+    $display("test %s: soft reset written in cycle %0d, MODEL_LOAD in cycle %0d%s, clear in cycle %0d", name,
+             scoreboard.access.soft_reset_write_cycle, scoreboard.access.load_write_cycle, error ? " refused" : " accepted",
+             scoreboard.access.clear_cycle);
+    if (!dut_cleared() || scoreboard.access.load_write_cycle > scoreboard.access.clear_cycle)
+      scoreboard.fail("test", "the MODEL_LOAD write did not come before the end of the soft reset");
+    else if (!error)
       scoreboard.fail("load", $sformatf("MODEL_LOAD written during the soft reset in cycle %0d completed without pslverr",
                                         scoreboard.access.load_write_cycle));
     else loads_refused++;
 
-    // Place the next access phase in the first cycle after the clear
-    if (clear_due - 2 <= tb.cycle) begin
-      scoreboard.fail("test", $sformatf("a drain of %0d cycles leaves no time to place the second write", drain_cycles));
+    // Expect no load from the refused write
+    repeat (16) next_cycle();
+    apb.get_register("MODEL_STATUS", value);
+    if (value[0] || scoreboard.access.load_pulses != pulses || scoreboard.loads_accepted + scoreboard.loads_rejected != results)
+      scoreboard.fail("load", $sformatf("the refused MODEL_LOAD write left MODEL_STATUS 0x%08x, %0d load pulses", value,
+                                        scoreboard.access.load_pulses - pulses));
+
+    // Start another soft reset and place the next access phase in the first cycle after its clear
+    clears_before = scoreboard.clears;
+    apb.write(apb.address_of("CTRL"), 32'h2, error);
+    if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
+    clear_due = scoreboard.access.soft_reset_write_cycle + drain_cycles;
+    next_cycle();
+    while (tb.cycle < clear_due - 1) next_cycle();
+    if (tb.cycle != clear_due - 1 || dut_cleared()) begin
+      scoreboard.fail("test", $sformatf("a drain of %0d cycles leaves no time to place the write", drain_cycles));
       apb.max_idle = saved_idle;
       return;
     end
-    wait_cycles(clear_due - 4 - tb.cycle);
-    while (tb.cycle < clear_due - 1) next_cycle();
     apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
     apb.max_idle = saved_idle;
     $display("test %s: clear in cycle %0d, MODEL_LOAD written in cycle %0d%s", name, scoreboard.access.clear_cycle,
              scoreboard.access.load_write_cycle, error ? ", refused" : ", accepted");
     if (!dut_cleared() || scoreboard.access.clear_cycle != clear_due)
-      scoreboard.fail("test", $sformatf("the clear came in cycle %0d, not in cycle %0d as the drain before", scoreboard.access.clear_cycle,
-                                        clear_due));
+      scoreboard.fail("test", $sformatf("the clear came in cycle %0d, not in cycle %0d as the drain before",
+                                        scoreboard.access.clear_cycle, clear_due));
     else if (scoreboard.access.load_write_cycle != clear_due + 1)
-      scoreboard.fail("test", $sformatf("the second MODEL_LOAD write came in cycle %0d, not in cycle %0d", scoreboard.access.load_write_cycle,
-                                        clear_due + 1));
+      scoreboard.fail("test", $sformatf("the second MODEL_LOAD write came in cycle %0d, not in cycle %0d",
+                                        scoreboard.access.load_write_cycle, clear_due + 1));
     else if (error)
       scoreboard.fail("load", $sformatf("MODEL_LOAD written in cycle %0d, the first after the clear, was refused", clear_due + 1));
 
@@ -271,8 +285,8 @@ class rbl_test_resets extends rbl_test_base;
     wait_load(results);
     repeat (4) next_cycle();
     apb.get_register("MODEL_STATUS", value);
-    $display("test %s: load after the clear ended with MODEL_STATUS 0x%08x, %0d load pulses since the soft reset", name, value,
-             scoreboard.access.load_pulses - pulses);
+    $display("test %s: load after the clear ended with MODEL_STATUS 0x%08x, %0d load pulses since the first soft reset", name,
+             value, scoreboard.access.load_pulses - pulses);
     if (scoreboard.access.load_pulses != pulses + 1 || scoreboard.loads_accepted + scoreboard.loads_rejected != results + 1)
       scoreboard.fail("load", $sformatf("%0d load pulses and %0d results, expected one of each", scoreboard.access.load_pulses - pulses,
                                         scoreboard.loads_accepted + scoreboard.loads_rejected - results));
