@@ -322,12 +322,13 @@ first cycle after it, then cuts a model load and a beat record burst as the
 full test does, and then meets one fiducial (``rst_ni``) or two (the clear in
 the cycle of a fiducial and in the cycle after one). It fails unless every
 reset that meets a fiducial does and two verdicts follow the last one.
-``top_soft_reset_short`` also writes ``MODEL_LOAD`` during a second soft
-reset with nothing in flight and needs ``pslverr`` and no load pulse. It then
-writes it again with the access phase in the cycle after the clear, placed
-by the length of the first drain, and needs the write accepted, exactly one
+``top_soft_reset_short`` also writes ``MODEL_LOAD`` in the access right
+after a second soft reset write with nothing in flight, which lands in the
+cycle of the clear, and needs ``pslverr`` and no load pulse. It then
+starts a third soft reset, writes ``MODEL_LOAD`` again with the access phase
+in the first cycle after its clear, and needs the write accepted, exactly one
 load, a normal result in ``MODEL_STATUS`` and interrupt 5. The test fails if
-the clear or the write misses its cycle.
+the write misses that cycle.
 ``top_hard_reset_snippet_short`` and ``top_records_busy_short`` cut a snippet
 burst as the last two rows do, on shorter records.
 

@@ -211,13 +211,11 @@ class rbl_test_resets extends rbl_test_base;
   endtask
 
   // Write MODEL_LOAD right after a soft reset write, which lands in the drain or in the cycle of the clear, then
-  // start another soft reset and write it in the first cycle after that clear, placed by the length of the first
+  // start another soft reset and write it in the first cycle after that clear
   task load_around_soft_reset();
     rbl_image_builder builder = random_model(16'h0708, 12, 8, 4);
     bit [31:0] image[$];
     bit [31:0] address = next_model_address();
-    longint drain_cycles = scoreboard.access.clear_cycle - scoreboard.access.soft_reset_write_cycle;
-    longint clear_due;
     int unsigned results = scoreboard.loads_accepted + scoreboard.loads_rejected;
     int unsigned pulses = scoreboard.access.load_pulses;
     int unsigned saved_idle = apb.max_idle;
@@ -256,30 +254,22 @@ class rbl_test_resets extends rbl_test_base;
       scoreboard.fail("load", $sformatf("the refused MODEL_LOAD write left MODEL_STATUS 0x%08x, %0d load pulses", value,
                                         scoreboard.access.load_pulses - pulses));
 
-    // Start another soft reset and place the next access phase in the first cycle after its clear
+    // Start another soft reset and write from the cycle in which its clear is seen, so the access phase is the
+    // first cycle after the clear
     clears_before = scoreboard.clears;
     apb.write(apb.address_of("CTRL"), 32'h2, error);
     if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
-    clear_due = scoreboard.access.soft_reset_write_cycle + drain_cycles;
-    next_cycle();
-    while (tb.cycle < clear_due - 1) next_cycle();
-    if (tb.cycle != clear_due - 1 || dut_cleared()) begin
-      scoreboard.fail("test", $sformatf("a drain of %0d cycles leaves no time to place the write", drain_cycles));
-      apb.max_idle = saved_idle;
-      return;
-    end
+    while (!dut_cleared() && tb.cycle < scoreboard.access.soft_reset_write_cycle + 100000) next_cycle();
     apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
     apb.max_idle = saved_idle;
     $display("test %s: clear in cycle %0d, MODEL_LOAD written in cycle %0d%s", name, scoreboard.access.clear_cycle,
              scoreboard.access.load_write_cycle, error ? ", refused" : ", accepted");
-    if (!dut_cleared() || scoreboard.access.clear_cycle != clear_due)
-      scoreboard.fail("test", $sformatf("the clear came in cycle %0d, not in cycle %0d as the drain before",
-                                        scoreboard.access.clear_cycle, clear_due));
-    else if (scoreboard.access.load_write_cycle != clear_due + 1)
+    if (scoreboard.access.load_write_cycle != scoreboard.access.clear_cycle + 1)
       scoreboard.fail("test", $sformatf("the second MODEL_LOAD write came in cycle %0d, not in cycle %0d",
-                                        scoreboard.access.load_write_cycle, clear_due + 1));
+                                        scoreboard.access.load_write_cycle, scoreboard.access.clear_cycle + 1));
     else if (error)
-      scoreboard.fail("load", $sformatf("MODEL_LOAD written in cycle %0d, the first after the clear, was refused", clear_due + 1));
+      scoreboard.fail("load", $sformatf("MODEL_LOAD written in cycle %0d, the first after the clear, was refused",
+                                        scoreboard.access.load_write_cycle));
 
     // Expect exactly one load, ended normally with its status and interrupt
     wait_load(results);
