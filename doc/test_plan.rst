@@ -322,11 +322,11 @@ first cycle after it, then cuts a model load and a beat record burst as the
 full test does, and then meets one fiducial (``rst_ni``) or two (the clear in
 the cycle of a fiducial and in the cycle after one). It fails unless every
 reset that meets a fiducial does and two verdicts follow the last one.
-``top_soft_reset_short`` also writes ``MODEL_LOAD`` in the access right
-after a second soft reset write with nothing in flight, which lands in the
-cycle of the clear, and needs ``pslverr`` and no load pulse. It then
-starts a third soft reset, writes ``MODEL_LOAD`` again with the access phase
-in the first cycle after its clear, and needs the write accepted, exactly one
+At its end, ``top_soft_reset_short`` also writes ``MODEL_LOAD`` in the
+access right after a soft reset write that stops the filters, which lands in
+the drain, and needs ``pslverr`` and no load pulse. It then starts another
+soft reset, writes ``MODEL_LOAD`` again with the access phase in the first
+cycle after its clear, and needs the write accepted, exactly one
 load, a normal result in ``MODEL_STATUS`` and interrupt 5. The test fails if
 the write misses that cycle.
 ``top_hard_reset_snippet_short`` and ``top_records_busy_short`` cut a snippet

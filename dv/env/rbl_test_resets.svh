@@ -211,7 +211,8 @@ class rbl_test_resets extends rbl_test_base;
   endtask
 
   // Write MODEL_LOAD right after a soft reset write, which lands in the drain or in the cycle of the clear, then
-  // start another soft reset and write it in the first cycle after that clear
+  // start another soft reset and write it in the first cycle after that clear. Both soft resets stop the
+  // filters, so that no conditioned sample follows a clear at a new phase.
   task load_around_soft_reset();
     rbl_image_builder builder = random_model(16'h0708, 12, 8, 4);
     bit [31:0] image[$];
@@ -408,10 +409,8 @@ class rbl_test_resets extends rbl_test_base;
     if (short_form) begin
       next_cycle();
       $display("test %s: %s reset with nothing in flight", name, use_soft_reset ? "soft" : "hard");
-      if (use_soft_reset) begin
-        soft_reset_exact(0, clear_delay);
-        load_around_soft_reset();
-      end else begin
+      if (use_soft_reset) soft_reset_exact(0, clear_delay);
+      else begin
         assert_hard_reset();
         release_hard_reset();
         setup();
@@ -465,6 +464,9 @@ class rbl_test_resets extends rbl_test_base;
         verdicts_after_reset = scoreboard.verdicts - verdicts;
         $display("test %s: %0d verdicts after the reset on a fiducial", name, verdicts_after_reset);
       end
+
+      // Model loads around two more soft resets, last so that the resets above keep their cycles
+      if (use_soft_reset) load_around_soft_reset();
       return;
     end
     run_for(seconds);
