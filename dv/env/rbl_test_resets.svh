@@ -27,6 +27,10 @@ class rbl_test_resets extends rbl_test_base;
   load_reason_e expected_reason;
   int unsigned verdicts_after_reset;
 
+  // Model loads written during a soft reset and in the first cycle after its clear
+  int unsigned loads_refused;
+  bit load_after_clear;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                bit use_soft_reset, reset_case_e reset_case = ResetLoadAndRecord);
     super.new(tb, apb, memory, scoreboard);
@@ -206,6 +210,85 @@ class rbl_test_resets extends rbl_test_base;
     if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
   endtask
 
+  // Write MODEL_LOAD right after a soft reset write, which lands in the drain or in the cycle of the clear, then
+  // start another soft reset and write it in the first cycle after that clear. Both soft resets stop the
+  // filters, so that no conditioned sample follows a clear at a new phase.
+  task load_around_soft_reset();
+    rbl_image_builder builder = random_model(16'h0708, 12, 8, 4);
+    bit [31:0] image[$];
+    bit [31:0] address = next_model_address();
+    int unsigned results = scoreboard.loads_accepted + scoreboard.loads_rejected;
+    int unsigned pulses = scoreboard.access.load_pulses;
+    int unsigned saved_idle = apb.max_idle;
+    logic [31:0] value;
+    load_reason_e expected;
+    bit error;
+
+    // Stage a small model and clear its interrupts
+    builder.build(image);
+    memory.load(address, image);
+    expected = scoreboard.beat.stage_load(image);
+    write_register("MODEL_ADDR", address);
+    write_register("IRQ_STATUS", 32'h460);
+    apb.max_idle = 0;
+
+    // Write MODEL_LOAD in the access after the soft reset write
+    clears_before = scoreboard.clears;
+    apb.write(apb.address_of("CTRL"), 32'h2, error);
+    if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
+    apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
+    while (!dut_cleared() && tb.cycle < scoreboard.access.soft_reset_write_cycle + 100000) next_cycle();
+    $display("test %s: soft reset written in cycle %0d, MODEL_LOAD in cycle %0d%s, clear in cycle %0d", name,
+             scoreboard.access.soft_reset_write_cycle, scoreboard.access.load_write_cycle, error ? " refused" : " accepted",
+             scoreboard.access.clear_cycle);
+    if (!dut_cleared() || scoreboard.access.load_write_cycle > scoreboard.access.clear_cycle)
+      scoreboard.fail("test", "the MODEL_LOAD write did not come before the end of the soft reset");
+    else if (!error)
+      scoreboard.fail("load", $sformatf("MODEL_LOAD written during the soft reset in cycle %0d completed without pslverr",
+                                        scoreboard.access.load_write_cycle));
+    else loads_refused++;
+
+    // Expect no load from the refused write
+    repeat (16) next_cycle();
+    apb.get_register("MODEL_STATUS", value);
+    if (value[0] || scoreboard.access.load_pulses != pulses || scoreboard.loads_accepted + scoreboard.loads_rejected != results)
+      scoreboard.fail("load", $sformatf("the refused MODEL_LOAD write left MODEL_STATUS 0x%08x, %0d load pulses", value,
+                                        scoreboard.access.load_pulses - pulses));
+
+    // Start another soft reset and write from the cycle in which its clear is seen, so the access phase is the
+    // first cycle after the clear
+    clears_before = scoreboard.clears;
+    apb.write(apb.address_of("CTRL"), 32'h2, error);
+    if (error) scoreboard.fail("reset", "the CTRL write of the soft reset was refused");
+    while (!dut_cleared() && tb.cycle < scoreboard.access.soft_reset_write_cycle + 100000) next_cycle();
+    apb.write(apb.address_of("MODEL_LOAD"), 32'h1, error);
+    apb.max_idle = saved_idle;
+    $display("test %s: clear in cycle %0d, MODEL_LOAD written in cycle %0d%s", name, scoreboard.access.clear_cycle,
+             scoreboard.access.load_write_cycle, error ? ", refused" : ", accepted");
+    if (scoreboard.access.load_write_cycle != scoreboard.access.clear_cycle + 1)
+      scoreboard.fail("test", $sformatf("the second MODEL_LOAD write came in cycle %0d, not in cycle %0d",
+                                        scoreboard.access.load_write_cycle, scoreboard.access.clear_cycle + 1));
+    else if (error)
+      scoreboard.fail("load", $sformatf("MODEL_LOAD written in cycle %0d, the first after the clear, was refused",
+                                        scoreboard.access.load_write_cycle));
+
+    // Expect exactly one load, ended normally with its status and interrupt
+    wait_load(results);
+    repeat (4) next_cycle();
+    apb.get_register("MODEL_STATUS", value);
+    $display("test %s: load after the clear ended with MODEL_STATUS 0x%08x, %0d load pulses since the first soft reset", name,
+             value, scoreboard.access.load_pulses - pulses);
+    if (scoreboard.access.load_pulses != pulses + 1 || scoreboard.loads_accepted + scoreboard.loads_rejected != results + 1)
+      scoreboard.fail("load", $sformatf("%0d load pulses and %0d results, expected one of each", scoreboard.access.load_pulses - pulses,
+                                        scoreboard.loads_accepted + scoreboard.loads_rejected - results));
+    if (value[0] || value[11:8] != expected || value[1] != (expected == LoadOk))
+      scoreboard.fail("load", $sformatf("MODEL_STATUS 0x%08x after the load, expected reason %0d", value, expected));
+    apb.get_register("IRQ_STATUS", value);
+    if (value[5] != (expected == LoadOk) || value[6] != (expected != LoadOk))
+      scoreboard.fail("load", $sformatf("IRQ_STATUS 0x%08x after the load, expected bit %0d", value, expected == LoadOk ? 5 : 6));
+    else load_after_clear = !error;
+  endtask
+
   // The clear pulse as the scoreboard saw it
   function bit dut_cleared();
     return scoreboard.clears != clears_before;
@@ -381,6 +464,9 @@ class rbl_test_resets extends rbl_test_base;
         verdicts_after_reset = scoreboard.verdicts - verdicts;
         $display("test %s: %0d verdicts after the reset on a fiducial", name, verdicts_after_reset);
       end
+
+      // Model loads around two more soft resets, last so that the resets above keep their cycles
+      if (use_soft_reset) load_around_soft_reset();
       return;
     end
     run_for(seconds);
@@ -391,6 +477,11 @@ class rbl_test_resets extends rbl_test_base;
       if (!short_form) return 1;
       $display("test %s: %0d resets on a fiducial, %0d verdicts after the last one", name, fiducial_resets,
                verdicts_after_reset);
+      if (use_soft_reset) begin
+        $display("test %s: %0d MODEL_LOAD writes refused during a soft reset, load from the first cycle after the clear %s",
+                 name, loads_refused, load_after_clear ? "ended normally" : "failed");
+        if (loads_refused != 1 || !load_after_clear) return 0;
+      end
       return fiducial_resets == meets.size() && verdicts_after_reset >= 2;
     end
     $display("test %s: %0d resets on a fiducial, %0d verdicts, fiducial %0d cycles after its tick strobe", name,
