@@ -258,14 +258,13 @@ thresholds and the detection state are in `rbl_qrs_decision`. The children
 together take 53,145 cells, more than the 43,647 that the detector took
 synthesized whole on earlier RTL, because synthesis of a child alone cannot share logic across its ports.
 
-The decimator is laid out whole. Its FIR engine places each of its three
-128-word histories of 24 bits on one `fakeram7_128x64` macro, whose LEF gives
-16.72 by 21.60 um (361 um2). The flow's `synth` target with
-`syn/pnr/config.mk` and `RBL_UNIT=rbl_decimator` gives 18,967 cells for the
-decimator, the three macros included, and 3,159 um2, and with
-`RBL_UNIT=rbl_fir_engine` 9,734 cells and 2,095 um2 for the FIR engine. With
-the histories in flops the decimator took 60,555 cells, 51,238 of them in the
-FIR engine.
+The decimator is laid out whole, with its excision unit. Its FIR engine places
+each of its three 128-word histories of 24 bits on one `fakeram7_128x64`
+macro, whose LEF gives 16.72 by 21.60 um (361 um2), and the excision delay
+line of each lead takes one more, so the unit holds six macros. Before
+excision the flow's `synth` target with `syn/pnr/config.mk` and
+`RBL_UNIT=rbl_decimator` gave 18,967 cells, and with the histories in flops the
+decimator took 60,555 cells.
 
 The two-flop reset synchronizer is left to the top level.
 
@@ -285,20 +284,30 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_front` |
 | `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_timing` |
 | `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
+| `rbl_decimator` | 42,316 | 7,952 | 83.9 / 84.4 ns | 71.1 / 12.9 ps | 1,769 | routed, 0 DRC | bc763b7 | `make pnr UNIT=rbl_decimator` |
 | `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_lifting_engine` |
 | `rbl_beat_tracker` | 35,885 | 5,710 | 47.0 / 47.7 ns | 78.3 / 13.3 ps | 2,063 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_beat_tracker` |
 | `rbl_tree_engine` (reduced) | 25,198 | 3,574 | 82.8 / 84.0 ns | 73.5 / 19.3 ps | 4,694 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_tree_engine` |
 | `rbl_model_store` (reduced) | 26,313 | 18,261 | 47.2 / 47.8 ns | 70.2 / 6.7 ps | 4,318 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_model_store` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
-hold buffers included. The RTL column names the commit of the RTL and, where
-it differs, the commit of the constraint file (a22a52c introduced the reference
-pin, and 37ba5df holds both). The hold buffer count of the 37ba5df rows was not
-recorded. The area of the lifting engine includes its six RAM macros. The
-hold buffers are those of the clock tree step and of global routing together.
-The decimator has not been laid out on current RTL, and the tree engine and
-the model store had not finished when the table was written, which the known
-issues list as a missed target.
+hold buffers and RAM macros included. The hold buffers are those of the clock
+tree step and of global routing together, and the count of the 37ba5df rows
+was not recorded. The RTL column names the commit of the RTL and, where it
+differs, that of the constraint file (a22a52c introduced the reference pin,
+and every later commit has the constraint file of today).
+
+The layouts were made on several commits. The conditioning engine (384dbe8),
+the pacer detector and the QRS detector's children (37ba5df) have had no RTL
+change since, apart from types and functions added to the package that they
+do not use. The rhythm, signal quality and snippet reader units were laid out
+again on 1fda4ef for that reason and gave the same figures in every column.
+The lifting engine and the beat tracker were laid out on 64df345, before five
+functions were rewritten to return once for coverage, and Yosys proved each
+changed module equal before and after the rewrite (`equiv_simple` and
+`equiv_induct`). The model store and the record writer changed later (the
+loader's drain and the ring busy bit), and their rows say what was laid out
+after that change.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
 synthesized netlist in two simulations that run side by side.
