@@ -288,7 +288,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_lifting_engine` |
 | `rbl_beat_tracker` | 35,885 | 5,710 | 47.0 / 47.7 ns | 78.3 / 13.3 ps | 2,063 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_beat_tracker` |
 | `rbl_tree_engine` (reduced) | 25,198 | 3,574 | 82.8 / 84.0 ns | 73.5 / 19.3 ps | 4,694 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_tree_engine` |
-| `rbl_model_store` (reduced) | 26,313 | 18,261 | 47.2 / 47.8 ns | 70.2 / 6.7 ps | 4,318 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_model_store` |
+| `rbl_model_store` (reduced) | 26,354 | 18,319 | 47.4 / 47.8 ns | 73.9 / 13.7 ps | 9,070 | routed, 0 DRC | a956d52 | `make pnr UNIT=rbl_model_store` |
 
 Cells are counted after synthesis, and the area is that of the placed cells,
 hold buffers and RAM macros included. The hold buffers are those of the clock
