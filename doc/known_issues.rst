@@ -66,8 +66,8 @@ Missed targets and weaknesses
      - A lead that never stays quiet joins at the first tick allowed once its use count reaches 4,095. With levels learned from noise, the detector's "no complex in progress" test rarely holds, so in ``qrs_join_timeout`` the lead joins 6,159 ticks after its return, 2,065 after the count reached 4,095. The 3.8 s on the detector page is therefore a lower bound.
    * - Search-back age and the tracker's history
      - The QRS detector drops a search-back candidate only when it is more than 3,967 ticks old (the detector page, search-back), while the beat tracker reads samples back to :math:`F_t - 10 - P - 31`. A candidate kept between 3,927 and 3,967 ticks would read history words that newer ticks have already overwritten. This was found by reading the two pages and the tracker's RTL. Whether the detector can keep a candidate that long, given its deadline of at most P + 24 ticks after the anchor, was not checked, and no test reaches it.
-   * - Coverage of two units
-     - ``make coverage`` passes for the whole design (98 % of lines and 96 % of branches in the last full run), where the lifting engine and the beat tracker were each at 88 % of branches. Verilator 5.052 places the counter of a case item or an ``if`` branch after the statements of that branch, so a branch that ends in ``return`` never reaches its counter and shows zero hits, whether the function is called from a continuous assignment, an ``always_comb`` block or an ``always_ff`` block. A ten-line module shows this, and in its tree dump the counter follows the jump of the ``return`` and is removed by constant folding. A function that assigns its result to a local variable and returns once is counted. The functions of the two units were rewritten in that way (``offset_of``, both ``detail_delay``, ``clamp`` of the slot table and ``saturate`` of the feature walk). Each changed module was proven equal to its previous version with Yosys, after ``read_slang -D SYNTHESIS``, ``proc`` and ``flatten``, by ``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq 5`` and ``equiv_status -assert``. The proof passed for the lifting engine, the slot table, the feature walk, the feature selector and the whole flattened tracker. The unit benches alone (``scripts/run_tests.sh dv/lists/lifting_engine.txt dv/lists/beat_tracker.txt`` with ``COVERAGE=1``, then ``scripts/coverage_report.py`` on the same build and lists) give the lifting engine 87 of 88 lines and 49 of 50 branches (98 %), and the beat tracker 264 of 269 lines and 161 of 170 branches (95 %). Before the change the same run gave 44 of 50 and 147 of 170 branches. One of the gained branches, the low limit of ``saturate``, comes from the new test ``tracker_full_scale``. The top-level tests, which the CI figure adds, were not run with this change. The branches still at zero in the unit benches are the ``default`` items of five case statements whose select never takes an unnamed value or whose result is then unused, the feature selector's clamp of a descriptor lead of 3, which the loader rejects, a post-RR longer than 32,767 ticks, which the pause timeout of at most 3,000 ticks ends first unless the watermark stalls, the slot overflow counter at its limit, and the tracker waiting for a read grant in gather and sweep. The lifting engine withholds that grant only during its own steps and a clear, and the unit bench starts a tick only after the tracker's work is done. Functions in other units still return from inside a branch (``rbl_cond_datapath.sv``, ``rbl_cond_engine.sv``, ``rbl_excision_tails.sv`` and ``rbl_pkg.sv``), and those branches will show zero hits for the same reason. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
+   * - Branch counts of functions that return from a branch
+     - Verilator 5.052 places the counter of a case item or an ``if`` branch after the statements of that branch, so a branch that ends in ``return`` never reaches its counter and shows zero hits. A function that assigns its result to a local variable and returns once is counted. The functions of the lifting engine and the beat tracker were rewritten in that way, and Yosys proved each changed module equal to its previous version (``equiv_simple -seq 5``, ``equiv_induct -seq 5`` and ``equiv_status -assert`` after ``read_slang -D SYNTHESIS``, ``proc`` and ``flatten``). In the CI run of 1af5564, ``make coverage`` gives the whole design 99 % of lines and 98 % of branches, every unit at least 94 % of lines and 96 % of branches, the lifting engine 98 % and the beat tracker 96 % of branches. Functions in ``rbl_cond_datapath.sv``, ``rbl_cond_engine.sv``, ``rbl_excision_tails.sv`` and ``rbl_pkg.sv`` still return from inside a branch, so those branches show zero hits whether the tests reach them or not. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - Test time
      - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second landed link-time optimisation of the top-level bench and idle pins driven from a block that never waits (11 to 14 % less CPU per top-level test). The third changed what CI runs: ``make test`` is now the CI tier, with 14 short top-level tests and the signal-path records under about 100 CPU seconds, ``make regress`` adds the 41 full-length top-level tests and the long records, and each mutant runs against its cheapest unit test (``make mutants`` fell from 1,866 to 622 CPU seconds). The best figures, from a clean clone of 64df345 with an empty HOME, are 10,416 CPU seconds and 93.5 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``, 251 checks passed), so the time is met and the CPU target is missed by 16 %. Two unit layouts in detailed routing ran on the other six cores during that run and filled the memory, and its ``make test`` took 9,148 CPU seconds, where the same tests took 4,415 in a run on six cores (fb931a1), so the figure depends on the load of the machine, which the target does not fix. The top-level tests dominate (the ten longest are all top-level, 335 to 798 CPU seconds each in the two-core run, against the aim of about 200). ``make test`` took 32 minutes on six cores with ``JOBS=5``, against ten minutes on eight.
    * - Three beats in flight at 240 ms RR
