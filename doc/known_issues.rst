@@ -83,7 +83,7 @@ Checks not run
 
    * - Check
      - Reason
-   * - ``make pnr`` on most units
-     - The layout target is every unit routed with no DRC violation and no negative setup or hold slack at both corners. With the port delays referred to a flop of the unit, fourteen of the nineteen parts (twelve units and the seven children of the QRS detector) pass: ``rbl_snippet_reader``, ``rbl_regs``, ``rbl_rhythm``, ``rbl_signal_quality``, ``rbl_record_writer`` and ``rbl_cond_engine`` on RTL 384dbe8, and ``rbl_pacer_detector`` and all seven QRS detector children on RTL 37ba5df, which holds the held pacer settings, the learning restart and the split excision unit (see the README). The layouts ran at most two at a time on two to four of the eight cores at a lower priority, beside test jobs and another layout. On RTL 64df345 the lifting engine (6,491 cells, 47.8 ns setup and 8.9 ps hold slack at worst) and the beat tracker (35,885 cells, 47.0 ns and 13.3 ps) pass as well, which makes sixteen of nineteen. The beat tracker took 1 h 44 min of wall time on four cores and 12.9 GB, and the lifting engine 1 h 6 min on two cores and 11.3 GB. The reduced tree engine (25,198 cells) and the reduced model store (26,313 cells) were still in their first detailed routing iteration when these figures were taken, with 2,265 and 3,889 violations at half of it, and the model store had reached 15.6 GB. On earlier RTL the tree engine was stopped by the out-of-memory killer at 8.8 GB in its second iteration, so this run is its second real attempt. The decimator has not been laid out on current RTL, because it waits for the model store on the same two cores. Hold repair no longer dominates the layout time: with the reference pin, the reduced tree engine took 4,694 hold buffers instead of 7,856, and its repair finished within its clock tree step and global routing. The remaining buffers come from the 50 ps hold uncertainty and the 25 ps repair margin on short paths between flops, not from the ports.
+   * - ``make pnr`` on one tree
+     - Every one of the nineteen parts (twelve units and the seven children of the QRS detector) is routed with no DRC violation and no negative setup or hold slack at both corners, but on several commits (the README's layout table gives each). The rows of the register block (c97be3c), the record writer (c97be3c) and the model store (a956d52) are on the RTL they have today. The conditioning engine, the pacer detector and the QRS detector's children have had no RTL change since their rows, apart from package types and functions that they do not use. The lifting engine and the beat tracker were laid out before five functions were rewritten for coverage, and the rewrite was proven equal on the front-end netlist, not laid out again. The decimator (bc763b7) has the RTL of today. The model store and the tree engine are laid out at the reduced size, because at full size they synthesize to 50,547 and 80,566 cells. The largest layouts took 16.6 GB (the model store, 1 h 27 min on two cores) and 14.2 GB (the decimator, 1 h 25 min on three cores).
    * - ``make synth`` and ``make gates`` on the latest RTL
      - ``make synth`` and ``make gates`` passed on RTL 1fda4ef, and the top-level test ``gates`` passed on that netlist (see the README). The three later RTL changes were not synthesized: the loader's drop of a word that meets the drain, the ring busy bit with its refused writes, and the rewrite of five functions for coverage, whose logic Yosys proved equal before and after (``equiv_simple`` and ``equiv_induct`` on each changed module).

@@ -274,7 +274,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_regs` | 4,699 | 890 | 47.3 / 47.8 ns | 61.5 / 18.5 ps | 2,104 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_regs` |
 | `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 237 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_rhythm` |
 | `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 775 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_signal_quality` |
-| `rbl_record_writer` | 22,438 | 3,769 | 46.8 / 47.6 ns | 56.8 / 17.4 ps | 7,255 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_record_writer` |
+| `rbl_record_writer` | 23,332 | 3,844 | 46.8 / 47.7 ns | 55.3 / 13.0 ps | 7,139 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_record_writer` |
 | `rbl_cond_engine` | 23,721 | 3,463 | 47.7 / 48.0 ns | 76.7 / 20.4 ps | 329 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_cond_engine` |
 | `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_output` |
 | `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_span` |
