@@ -285,6 +285,10 @@ class rbl_closure_tests;
                                    rbl_test_resets::ResetOnFiducial);
         return test;
       end
+      "soft_reset_phase": begin
+        rbl_test_resets test = new(tb, apb, memory, scoreboard, 1, rbl_test_resets::ResetOnPhase);
+        return test;
+      end
       "hard_reset_snippet": begin
         rbl_test_reset_snippet test = new(tb, apb, memory, scoreboard);
         return test;

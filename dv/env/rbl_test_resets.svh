@@ -4,7 +4,8 @@ class rbl_test_resets extends rbl_test_base;
 
   typedef enum int {
     ResetLoadAndRecord,
-    ResetOnFiducial
+    ResetOnFiducial,
+    ResetOnPhase
   } reset_case_e;
 
   bit use_soft_reset;
@@ -31,6 +32,15 @@ class rbl_test_resets extends rbl_test_base;
   int unsigned loads_refused;
   bit load_after_clear;
 
+  // Soft resets of the phase case, each clear a set number of cycles after a tick strobe on the tick bus
+  int unsigned phase_offset = 0;
+  int unsigned phase_stride = 1;
+  int unsigned phase_count = 16;
+  int unsigned phase_ticks = 24;
+  int unsigned phase_resets;
+  int unsigned phase_failures;
+  int unsigned capture_clears;
+
   function new(virtual rbl_tb_if tb, rbl_apb_driver apb, rbl_axi_memory memory, rbl_scoreboard scoreboard,
                bit use_soft_reset, reset_case_e reset_case = ResetLoadAndRecord);
     super.new(tb, apb, memory, scoreboard);
@@ -38,6 +48,7 @@ class rbl_test_resets extends rbl_test_base;
     this.reset_case = reset_case;
     name = use_soft_reset ? "soft_reset" : "hard_reset";
     if (reset_case == ResetOnFiducial) name = {name, "_fiducial"};
+    if (reset_case == ResetOnPhase) name = {name, "_phase"};
     seconds = 3.0;
     minimum_verdicts = 1;
   endfunction
@@ -394,6 +405,64 @@ class rbl_test_resets extends rbl_test_base;
     end
   endtask
 
+  // Step to the next capture cycle, the first low cycle of mod_clk_o, and return it
+  task next_capture(output longint capture);
+    logic seen = tb.mod_clk;
+    next_cycle();
+    while (!(seen === 1'b1 && tb.mod_clk === 1'b0)) begin
+      seen = tb.mod_clk;
+      next_cycle();
+    end
+    capture = tb.cycle;
+  endtask
+
+  // Soft resets with RUN kept, whose clears step through the cycles after a tick strobe, each followed by
+  // enough ticks for the excision delay line and the timing branch to refill
+  task phase_scenario();
+    longint strobe;
+    longint capture;
+    longint target;
+    longint delay;
+    int unsigned errors;
+
+    void'($value$plusargs("phase_offset=%d", phase_offset));
+    void'($value$plusargs("phase_stride=%d", phase_stride));
+    void'($value$plusargs("phase_count=%d", phase_count));
+    void'($value$plusargs("phase_ticks=%d", phase_ticks));
+    minimum_verdicts = 0;
+
+    // Measure the clear delay with nothing in flight, then start the filters
+    next_cycle();
+    soft_reset_exact(0, clear_delay);
+    set_run(1);
+
+    for (int unsigned n = 0; n < phase_count; n++) begin
+      longint offset = phase_offset + n * phase_stride;
+
+      // Let the filters fill, then find a tick strobe and a capture cycle to count from
+      while (scoreboard.ticks < 40) next_cycle();
+      repeat (phase_ticks) wait_tick(strobe);
+      next_capture(capture);
+      target = strobe + offset;
+      while (target - clear_delay <= tb.cycle) target += CyclesPerTick;
+      wait_cycles(target - clear_delay - tb.cycle);
+
+      errors = scoreboard.errors;
+      soft_reset_exact(1, delay);
+      if (delay != clear_delay) scoreboard.fail("test", $sformatf("soft reset took %0d cycles, %0d before", delay, clear_delay));
+      $display("test %s: clear %0d in cycle %0d, %0d cycles after a tick strobe, %0d cycles after a capture cycle", name, n,
+               scoreboard.clear_cycle, (scoreboard.clear_cycle - strobe) % CyclesPerTick,
+               (scoreboard.clear_cycle - capture) % ModClockDivide);
+      if ((scoreboard.clear_cycle - capture) % ModClockDivide == 0) capture_clears++;
+
+      // Count the mismatches that follow this clear
+      repeat (phase_ticks) wait_tick(strobe);
+      $display("test %s: clear %0d followed by %0d mismatches", name, n, scoreboard.errors - errors);
+      if (scoreboard.errors != errors) phase_failures++;
+      phase_resets++;
+    end
+  endtask
+
   virtual task scenario();
     load_reason_e expected;
     rbl_image_builder big;
@@ -402,6 +471,10 @@ class rbl_test_resets extends rbl_test_base;
       meets = use_soft_reset ? '{0, 1} : '{0};
       minimum_verdicts = 2 * meets.size();
       fiducial_scenario();
+      return;
+    end
+    if (reset_case == ResetOnPhase) begin
+      phase_scenario();
       return;
     end
 
@@ -473,6 +546,11 @@ class rbl_test_resets extends rbl_test_base;
   endtask
 
   virtual function bit extra_checks();
+    if (reset_case == ResetOnPhase) begin
+      $display("test %s: %0d of %0d soft resets followed by mismatches, %0d clears in a capture cycle", name, phase_failures,
+               phase_resets, capture_clears);
+      return phase_resets == phase_count && capture_clears > 0;
+    end
     if (reset_case != ResetOnFiducial) begin
       if (!short_form) return 1;
       $display("test %s: %0d resets on a fiducial, %0d verdicts after the last one", name, fiducial_resets,
