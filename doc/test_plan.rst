@@ -356,6 +356,10 @@ burst as the last two rows do, on shorter records.
      - soft
      - nothing, then the clear in the cycle of a fiducial, then the clear in the cycle after a fiducial
      - ``STATUS`` bit 0 clear, ``IRQ_STATUS`` bit 10 set, ``CTRL``, ``LEARN_TICKS`` and ``PAUSE`` kept, from the first cycle after each clear, two verdicts after each reset on a fiducial
+   * - ``top_soft_reset_phase``
+     - soft, ``RUN`` kept
+     - nothing, then sixteen clears 0 to 15 cycles after a tick strobe on the tick bus, one in each cycle of the modulator clock, each after 24 ticks of running filters
+     - every timing sample, conditioned sample and tick bus entry for 24 ticks after each clear, and at least one clear in a ``mod_bit_valid_o`` cycle (a known failure on that clear)
    * - ``top_hard_reset_snippet``
      - ``rst_ni``
      - a snippet burst with W beats owed, with the next beat's window open
