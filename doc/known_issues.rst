@@ -72,8 +72,6 @@ Missed targets and weaknesses
      - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second landed link-time optimisation of the top-level bench and idle pins driven from a block that never waits (11 to 14 % less CPU per top-level test). The third changed what CI runs: ``make test`` is now the CI tier, with 14 short top-level tests and the signal-path records under about 100 CPU seconds, ``make regress`` adds the 41 full-length top-level tests and the long records, and each mutant runs against its cheapest unit test (``make mutants`` fell from 1,866 to 622 CPU seconds). The best figures, from a clean clone of 64df345 with an empty HOME, are 10,416 CPU seconds and 93.5 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``, 251 checks passed), so the time is met and the CPU target is missed by 16 %. Two unit layouts in detailed routing ran on the other six cores during that run and filled the memory, and its ``make test`` took 9,148 CPU seconds, where the same tests took 4,415 in a run on six cores (fb931a1), so the figure depends on the load of the machine, which the target does not fix. The top-level tests dominate (the ten longest are all top-level, 335 to 798 CPU seconds each in the two-core run, against the aim of about 200). ``make test`` took 32 minutes on six cores with ``JOBS=5``, against ten minutes on eight.
    * - Three beats in flight at 240 ms RR
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` (in ``make regress``) checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
-   * - Soft reset clear in a capture cycle
-     - ``top_soft_reset_phase`` (``make regress``) writes sixteen soft resets with ``RUN`` kept, whose clears fall 0 to 15 cycles after a tick strobe on the tick bus and so meet every cycle of the modulator clock once. Only the clear that falls in a ``mod_bit_valid_o`` cycle is followed by mismatches, and it is at every tick phase tried (``+phase_offset=7 +phase_stride=528`` puts sixteen clears in capture cycles 7 to 7,927 cycles after the strobe, and all sixteen fail, while the same steps from offset 0 give no mismatch). The decimator accepts no bit in a cycle with ``clear_i`` high, as the decimator page requires (Run and clear), so its run starts with the next bit. The signal model takes the bit of the clear cycle as bit 0 of the new run, because ``tb_top`` calls ``push_bits`` after the clear in the same cycle, and every sample of the model is then one bit ahead. The first CIC sample after the clear differs on all three leads (model 2210/2654/-4354, RTL -4136/-3644/1786 in the test). The excision delay line holds the FIR input at zero for 64 CIC samples, so the first tick sample that differs is the fifth after the clear, on lead 2 only (model -1, RTL 0). The first mismatch reported is the timing sample of the seventh (expected 0/0/0, got 1/1/0), followed by conditioned samples and tick bus entries from the eighth. The model is wrong and the RTL needs no change. The model should drop a bit captured in the cycle of a clear, in the decimator and in the run lengths of the signal quality model alike, which also start one bit early. Two ways are possible: ``tb_top`` calls ``push_bits`` only when ``dut.reg2hw.clear`` is low, or ``rbl_signal_model::push_bits`` takes the clear and returns after advancing its queues. The timing test of ``tb_signal_model``, which clears before pushing bit 13,100 and counts the run from that bit, would then count it from bit 13,101.
    * - Snippet write queue full
      - The W queue of the record writer's issue stage can never fill with four bursts outstanding, because at most three bursts owe W beats at once, so its cover point is waived in the coverage report.
 

@@ -359,7 +359,7 @@ burst as the last two rows do, on shorter records.
    * - ``top_soft_reset_phase``
      - soft, ``RUN`` kept
      - nothing, then sixteen clears 0 to 15 cycles after a tick strobe on the tick bus, one in each cycle of the modulator clock, each after 24 ticks of running filters
-     - every timing sample, conditioned sample and tick bus entry for 24 ticks after each clear, and at least one clear in a ``mod_bit_valid_o`` cycle (a known failure on that clear)
+     - every timing sample, conditioned sample and tick bus entry for 24 ticks after each clear, and at least one clear in a ``mod_bit_valid_o`` cycle, whose captured bit the decimator and the signal quality unit drop
    * - ``top_hard_reset_snippet``
      - ``rst_ni``
      - a snippet burst with W beats owed, with the next beat's window open

@@ -155,7 +155,8 @@ module tb_top;
       if (mod_clk_seen === 1'b1 && tb.mod_clk === 1'b0) begin
         if (dut.mod_bit_valid !== 1'b1) scoreboard.fail("capture", "no mod_bit_valid_o in the first low cycle of mod_clk_o");
         if (scoreboard.signal.run != dut.reg2hw.run) scoreboard.signal.set_run(dut.reg2hw.run);
-        scoreboard.signal.push_bits(tb.mod_data, tb.lead_off);
+        // The decimator and the signal quality unit drop a bit captured in the cycle of a clear
+        if (!dut.reg2hw.clear) scoreboard.signal.push_bits(tb.mod_data, tb.lead_off);
       end else if (dut.mod_bit_valid === 1'b1) begin
         scoreboard.fail("capture", "mod_bit_valid_o outside the first low cycle of mod_clk_o");
       end
