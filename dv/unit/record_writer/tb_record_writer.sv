@@ -1920,6 +1920,21 @@ module tb_record_writer;
     expect_busy_fall(1, (first + 4) % ring_size[1], "after the held failure is cleared");
   endtask
 
+  // Start a drain with responses held, release them and wait for the cycle after the clear
+  task automatic drain_past_held_responses();
+    int count;
+    drain_request = 1;
+    repeat (30) @(negedge clk);
+    if (drained) fail("drained with responses held");
+    hold_responses = 0;
+    count = 0;
+    while (!clear && count < 5000) begin
+      @(negedge clk);
+      count++;
+    end
+    @(negedge clk);
+  endtask
+
   // Soft resets with and without a failure latched, responses held past the drain start
   task automatic busy_drain_sequence();
     int unsigned first;
@@ -1935,16 +1950,7 @@ module tb_record_writer;
     produce(0);
     produce(1);
     repeat (40) @(negedge clk);
-    drain_request = 1;
-    repeat (30) @(negedge clk);
-    if (drained) fail("drained with responses held");
-    hold_responses = 0;
-    count = 0;
-    while (!clear && count < 5000) begin
-      @(negedge clk);
-      count++;
-    end
-    @(negedge clk);
+    drain_past_held_responses();
     expect_busy(0, 0, "in the cycle after the clear");
     expect_busy(1, 0, "in the cycle after the clear");
 
@@ -1968,16 +1974,7 @@ module tb_record_writer;
     end
     if (outstanding != DefaultCfg.WriteBursts)
       fail($sformatf("%0d bursts outstanding", outstanding));
-    drain_request = 1;
-    repeat (30) @(negedge clk);
-    if (drained) fail("drained with responses held");
-    hold_responses = 0;
-    count = 0;
-    while (!clear && count < 5000) begin
-      @(negedge clk);
-      count++;
-    end
-    @(negedge clk);
+    drain_past_held_responses();
     expect_busy(0, 1, "after the clear with a failure latched");
     if (!ring_error_valid[0]) fail("the soft reset cleared RING_ERROR");
     expect_head(0, first, "held before the failed beat after the clear");
