@@ -68,8 +68,8 @@ Missed targets and weaknesses
      - The QRS detector drops a search-back candidate only when it is more than 3,967 ticks old (the detector page, search-back), while the beat tracker reads samples back to :math:`F_t - 10 - P - 31`. A candidate kept between 3,927 and 3,967 ticks would read history words that newer ticks have already overwritten. This was found by reading the two pages and the tracker's RTL. Whether the detector can keep a candidate that long, given its deadline of at most P + 24 ticks after the anchor, was not checked, and no test reaches it.
    * - Branch counts of functions that return from a branch
      - Verilator 5.052 places the counter of a case item or an ``if`` branch after the statements of that branch, so a branch that ends in ``return`` never reaches its counter and shows zero hits. A function that assigns its result to a local variable and returns once is counted. The functions of the lifting engine and the beat tracker were rewritten in that way, and Yosys proved each changed module equal to its previous version (``equiv_simple -seq 5``, ``equiv_induct -seq 5`` and ``equiv_status -assert`` after ``read_slang -D SYNTHESIS``, ``proc`` and ``flatten``). In the CI run of 1af5564, ``make coverage`` gives the whole design 99 % of lines and 98 % of branches, every unit at least 94 % of lines and 96 % of branches, the lifting engine 98 % and the beat tracker 96 % of branches. Functions in ``rbl_cond_datapath.sv``, ``rbl_cond_engine.sv``, ``rbl_excision_tails.sv`` and ``rbl_pkg.sv`` still return from inside a branch, so those branches show zero hits whether the tests reach them or not. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
-   * - Test time
-     - The targets are 9,000 CPU seconds for a whole ``.ci/run`` and 100 minutes under ``taskset -c 0,1``, and ``make test`` in ten minutes on 8 cores. The first attempt added the ``LEARN_TICKS`` register, shortened the top-level tests to a 680-tick learning period over a known beat, shared one coverage-instrumented build between ``make test`` and ``make coverage``, and ran the mutants on unit benches with ccache. The second landed link-time optimisation of the top-level bench and idle pins driven from a block that never waits (11 to 14 % less CPU per top-level test). The third changed what CI runs: ``make test`` is now the CI tier, with 14 short top-level tests and the signal-path records under about 100 CPU seconds, ``make regress`` adds the 41 full-length top-level tests and the long records, and each mutant runs against its cheapest unit test (``make mutants`` fell from 1,866 to 622 CPU seconds). The best figures, from a clean clone of 64df345 with an empty HOME, are 10,416 CPU seconds and 93.5 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``, 251 checks passed), so the time is met and the CPU target is missed by 16 %. Two unit layouts in detailed routing ran on the other six cores during that run and filled the memory, and its ``make test`` took 9,148 CPU seconds, where the same tests took 4,415 in a run on six cores (fb931a1), so the figure depends on the load of the machine, which the target does not fix. The top-level tests dominate (the ten longest are all top-level, 335 to 798 CPU seconds each in the two-core run, against the aim of about 200). ``make test`` took 32 minutes on six cores with ``JOBS=5``, against ten minutes on eight.
+   * - ``make test`` time on eight cores
+     - The target is ``make test`` in ten minutes on 8 cores. In the CI run of 1af5564 it took 27 minutes (1,636 s) and 4,772 CPU seconds with ``JOBS=6`` while two unit layouts ran on five of the eight cores, and in a run of fb931a1 on six cores 32 minutes. The 14 short top-level tests take 120 to 390 CPU seconds each and run last in parallel, so the wall time is bounded by the longest of them and by the ``tb_top`` build (280 CPU seconds). The CI targets are met: a whole ``.ci/run`` of dbbb301 from a clean clone with an empty HOME took 5,348 CPU seconds and 48.1 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``), against 9,000 and 100. Eight idle cores for ``make test`` were not available to measure.
    * - Three beats in flight at 240 ms RR
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` (in ``make regress``) checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Snippet write queue full

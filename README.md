@@ -163,7 +163,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make mutants` time | | 622 CPU seconds (504 user and 117 system) and 5.2 minutes for 39 rows, all killed, with `JOBS=2` from an empty ccache on an 8-core machine shared with other jobs (65 % ccache hits). The earlier runner, with coverage counters and the product C++ levels, took 1,866 CPU seconds and 33 minutes in the same way, 784 of them in the three pacer builds | `/usr/bin/time -v make mutants BUILD=build JOBS=2` |
 | `make test` time | 10 minutes on 8 cores | 27 minutes (1,636 s) and 4,772 CPU seconds (3,684 in tests, 1,088 in builds) for 266 tests, 250 passed and 16 known failures, with `JOBS=6` on the eight cores while two unit layouts ran on three and two of them, inside a whole `.ci/run` of 1af5564 from a clean clone with an empty HOME (missed, see the known issues). That whole run took 31 minutes and 5,610 CPU seconds (5,390 user and 219 system), 258 checks passed and 0 failed | `JOBS=6 /usr/bin/time -v bash .ci/run` |
-| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 10,416 CPU seconds (10,190 user and 227 system) and 93.5 minutes under `taskset -c 0,1`, from a clean clone of 64df345 with an empty HOME, 251 checks passed and 0 failed. The time is met and the CPU seconds are missed by 16 % (see the known issues). Two unit layouts in detailed routing ran on the other six cores during the run and filled the memory. Of the total, `make test` took 5,080 s of wall time, `make mutants` 450 s, `make formal` 35 s and lint, elab and coverage 20 s together | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 5,348 CPU seconds (5,135 user and 213 system) and 48.1 minutes under `taskset -c 0,1`, from a clean clone of dbbb301 with an empty HOME, 258 checks passed and 0 failed. Of the total, `make test` took 2,557 s of wall time and 4,574 CPU seconds (3,574 in tests, 1,000 in builds), `make mutants` 293 s, `make formal` 17 s and lint, elab and coverage 11 s together. A unit layout ran on four of the other six cores during the run. The run of 64df345, made while two layouts filled the memory and the swap, took 10,416 CPU seconds and 93.5 minutes | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 
 ## Layout
 
