@@ -69,7 +69,7 @@ Missed targets and weaknesses
    * - Branch counts of functions that return from a branch
      - Verilator 5.052 places the counter of a case item or an ``if`` branch after the statements of that branch, so a branch that ends in ``return`` never reaches its counter and shows zero hits. A function that assigns its result to a local variable and returns once is counted. The functions of the lifting engine and the beat tracker were rewritten in that way, and Yosys proved each changed module equal to its previous version (``equiv_simple -seq 5``, ``equiv_induct -seq 5`` and ``equiv_status -assert`` after ``read_slang -D SYNTHESIS``, ``proc`` and ``flatten``). In the CI run of 1af5564, ``make coverage`` gives the whole design 99 % of lines and 98 % of branches, every unit at least 94 % of lines and 96 % of branches, the lifting engine 98 % and the beat tracker 96 % of branches. Functions in ``rbl_cond_datapath.sv``, ``rbl_cond_engine.sv``, ``rbl_excision_tails.sv`` and ``rbl_pkg.sv`` still return from inside a branch, so those branches show zero hits whether the tests reach them or not. The conditioning engine's microprogram is built by constant functions at elaboration, which never run in simulation, and those lines are excluded with that reason.
    * - ``make test`` time on eight cores
-     - The target is ``make test`` in ten minutes on 8 cores. In the CI run of 1af5564 it took 27 minutes (1,636 s) and 4,772 CPU seconds with ``JOBS=6`` while two unit layouts ran on five of the eight cores, and in a run of fb931a1 on six cores 32 minutes. The ten longest tests are all short top-level tests of 160 to 393 CPU seconds each, after a ``tb_top`` build of 280 CPU seconds, so the wall time cannot fall below about ten minutes on any core count. The CI targets are met: a whole ``.ci/run`` of dbbb301 from a clean clone with an empty HOME took 5,348 CPU seconds and 48.1 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``), against 9,000 and 100. Eight idle cores for ``make test`` were not available to measure.
+     - The target is ``make test`` in ten minutes on 8 cores. In the CI run of 1af5564 it took 27 minutes (1,636 s) and 4,772 CPU seconds with ``JOBS=6`` while two unit layouts ran on five of the eight cores, and in a run of fb931a1 on six cores 32 minutes. The ten longest tests are all short top-level tests of 160 to 393 CPU seconds each, after a ``tb_top`` build of 280 CPU seconds, so the wall time cannot fall below about 11 minutes (673 s) on any number of cores. The CI targets are met: a whole ``.ci/run`` of dbbb301 from a clean clone with an empty HOME took 5,348 CPU seconds and 48.1 minutes under ``taskset -c 0,1`` (``taskset -c 0,1 /usr/bin/time -v bash .ci/run``), against 9,000 and 100. Eight idle cores for ``make test`` were not available to measure.
    * - Three beats in flight at 240 ms RR
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` (in ``make regress``) checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Snippet write queue full
