@@ -84,6 +84,6 @@ Checks not run
    * - Check
      - Reason
    * - ``make pnr`` on one tree
-     - Every one of the nineteen parts (twelve units and the seven children of the QRS detector) is routed with no DRC violation and no negative setup or hold slack at both corners, but on several commits (the README's layout table gives each). The rows of the register block (c97be3c), the record writer (c97be3c) and the model store (a956d52) are on the RTL they have today. The conditioning engine, the pacer detector and the QRS detector's children have had no RTL change since their rows, apart from package types and functions that they do not use. The lifting engine and the beat tracker were laid out before five functions were rewritten for coverage, and the rewrite was proven equal on the front-end netlist, not laid out again. The decimator (bc763b7) has the RTL of today. The model store and the tree engine are laid out at the reduced size, because at full size they synthesize to 50,547 and 80,566 cells. The largest layouts took 16.6 GB (the model store, 1 h 27 min on two cores) and 14.2 GB (the decimator, 1 h 25 min on three cores).
+     - Every one of the nineteen parts (twelve units and the seven children of the QRS detector) is routed with no DRC violation and no negative setup or hold slack at both corners, but on several commits (the README's layout table gives each). The rows of the register block (c97be3c), the record writer (c97be3c) and the model store (a956d52) are on the RTL they have today. The conditioning engine, the pacer detector and the QRS detector's children have had no RTL change since their rows, apart from package types and functions that they do not use. The beat tracker was laid out before functions of it were rewritten for coverage, and the rewrite was proven equal on the front-end netlist, not laid out again. The lifting engine was laid out again after its rewrite (4b8c336) with the same figures. The decimator (bc763b7) has the RTL of today. The model store and the tree engine are laid out at the reduced size, because at full size they synthesize to 50,547 and 80,566 cells. The largest layouts took 16.6 GB (the model store, 1 h 27 min on two cores) and 14.2 GB (the decimator, 1 h 25 min on three cores).
    * - ``make synth`` and ``make gates`` on the latest RTL
      - ``make synth`` and ``make gates`` passed on RTL 1fda4ef, and the top-level test ``gates`` passed on that netlist (see the README). The three later RTL changes were not synthesized: the loader's drop of a word that meets the drain, the ring busy bit with its refused writes, and the rewrite of five functions for coverage, whose logic Yosys proved equal before and after (``equiv_simple`` and ``equiv_induct`` on each changed module).

@@ -285,7 +285,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_timing` |
 | `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
 | `rbl_decimator` | 42,316 | 7,952 | 83.9 / 84.4 ns | 71.1 / 12.9 ps | 1,769 | routed, 0 DRC | bc763b7 | `make pnr UNIT=rbl_decimator` |
-| `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_lifting_engine` |
+| `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 4b8c336 | `make pnr UNIT=rbl_lifting_engine` |
 | `rbl_beat_tracker` | 35,885 | 5,710 | 47.0 / 47.7 ns | 78.3 / 13.3 ps | 2,063 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_beat_tracker` |
 | `rbl_tree_engine` (reduced) | 25,198 | 3,574 | 82.8 / 84.0 ns | 73.5 / 19.3 ps | 4,694 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_tree_engine` |
 | `rbl_model_store` (reduced) | 26,354 | 18,319 | 47.4 / 47.8 ns | 73.9 / 13.7 ps | 9,070 | routed, 0 DRC | a956d52 | `make pnr UNIT=rbl_model_store` |
@@ -302,10 +302,11 @@ the pacer detector and the QRS detector's children (37ba5df) have had no RTL
 change since, apart from types and functions added to the package that they
 do not use. The rhythm, signal quality and snippet reader units were laid out
 again on 1fda4ef for that reason and gave the same figures in every column.
-The lifting engine and the beat tracker were laid out on 64df345, before five
-functions were rewritten to return once for coverage, and Yosys proved each
-changed module equal before and after the rewrite (`equiv_simple` and
-`equiv_induct`). The model store and the record writer changed later (the
+The beat tracker was laid out on 64df345, before five functions of it and of
+the lifting engine were rewritten to return once for coverage, and Yosys proved
+each changed module equal before and after the rewrite (`equiv_simple` and
+`equiv_induct`). The lifting engine was laid out again after the rewrite and
+gave the same figures in every column. The model store and the record writer changed later (the
 loader's drain and the ring busy bit), and their rows say what was laid out
 after that change.
 
