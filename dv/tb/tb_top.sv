@@ -91,7 +91,6 @@ module tb_top;
   logic in_reset = 1;
   logic drain_seen = 0;
   int unsigned reset_low_cycles;
-  logic [RingIndexWidth-1:0] head_seen = '0;
   logic [NumRings-1:0][RingIndexWidth-1:0] ring_heads_seen = '0;
   longint max_cycles = 2_000_000_000;
 
@@ -114,7 +113,6 @@ module tb_top;
       in_reset = 1;
       reset_low_cycles = 0;
       mod_clk_seen = 0;
-      head_seen = '0;
       ring_heads_seen = '0;
       drain_seen = 0;
     end else begin
@@ -122,13 +120,10 @@ module tb_top;
       reset_low_cycles++;
       if (reset_low_cycles >= 2) in_reset = 0;
 
-      // Published records, ahead of a clear in the same cycle
-      if (dut.hw2reg.ring_head[0] != head_seen) scoreboard.check_head(0, dut.hw2reg.ring_head[0]);
-      head_seen = dut.hw2reg.ring_head[0];
-
-      // Head moves, load pulses and register accesses for the access model, ahead of a clear in the same cycle
+      // Published records, load pulses and register accesses, ahead of a clear in the same cycle
       for (int r = 0; r < NumRings; r++)
         if (dut.hw2reg.ring_head[r] != ring_heads_seen[r]) begin
+          if (r == 0) scoreboard.check_head(0, dut.hw2reg.ring_head[0]);
           scoreboard.ring_head_moved(r);
           ring_heads_seen[r] = dut.hw2reg.ring_head[r];
         end
