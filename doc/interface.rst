@@ -198,7 +198,7 @@ Register map
      - ``STATUS``
      - RO
      - 0
-     - [0] soft reset busy, [1] commit pending, [2] model loading, [3] model pending, [4] model valid, [5] active bank
+     - [0] soft reset busy, [1] commit pending, [2] model loading, [3] model pending, [4] valid, an accepted model is active, [5] active bank
    * - 0x010
      - ``TIME_LO``
      - RO
@@ -363,7 +363,7 @@ Register map
      - ``MODEL_STATUS``
      - RO
      - 0
-     - [0] loading, [1] pending, [2] valid, [3] active bank, [11:8] reason of the last load, [31:16] active version. An accepted model is pending until the next fiducial is allocated, when it becomes active. A soft reset clears [1:0], writes reason 12 if a load was running and keeps the rest
+     - [0] loading, [1] pending, [2] valid, an accepted model is active, [3] active bank, [11:8] reason of the last load, [31:16] active version. An accepted model is pending until the next fiducial is allocated, when it becomes active. A soft reset clears [1:0], writes reason 12 if a load was running and keeps the rest
    * - 0x0CC
      - ``MODEL_PENDING``
      - RO
@@ -495,34 +495,52 @@ Interrupts
 
    * - Bit
      - Source
+     - Event cycle
    * - 0
      - a beat record was published
+     - record writer ``ring_record_o[0]``
    * - 1
      - an event record was published
+     - record writer ``ring_record_o[1]``
    * - 2
      - a snippet record was published
+     - record writer ``ring_record_o[2]``
    * - 3
      - a record was dropped
+     - record writer ``ring_drop_o``
    * - 4
      - a record received an error response
+     - record writer ``ring_error_o``
    * - 5
      - a model was accepted
+     - model store ``accepted_o``
    * - 6
      - a model was rejected
+     - model store ``rejected_o``
    * - 7
      - a pending model became active
+     - model store ``swapped_o``
    * - 8
      - a fiducial found no free slot
+     - beat tracker ``slot_overflow_o``
    * - 9
      - a search-back candidate was dropped
+     - QRS detector ``search_back_drop_o``
    * - 10
      - a soft reset finished
+     - the cycle of the clear
    * - 11
      - a filter commit took effect
+     - conditioning engine ``committed_o``
 
-A source sets its ``IRQ_STATUS`` bit whatever ``IRQ_ENABLE`` holds, and the
-bit stays set until software clears it. ``irq_o`` is high while any bit is set
-in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+The event cycle of a source is the cycle in which the unit output of the
+table is high, as its unit's page times it. The ``IRQ_STATUS`` bit reads 1
+from the cycle after the event cycle. Interrupt 11, for example, reads 1 from
+the second cycle after the commit's copy cycle, because ``committed_o`` is
+high in the cycle after the copy. A source sets its ``IRQ_STATUS`` bit
+whatever ``IRQ_ENABLE`` holds, and the bit stays set until software clears
+it. ``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``, so it follows the bit in the same cycle.
 
 Start-up
 --------
@@ -604,11 +622,11 @@ Requests that meet
    * - ``SNIPPET_REQUEST`` write while a request is pending
      - no effect beyond the pending request, which takes the next beat record
    * - ``SNIPPET_REQUEST`` write while a soft reset runs
-     - the request is lost. The clear empties the snippet reader, and a beat record that takes the request during the drain is dropped with its snippet
+     - the request is lost. The clear empties the snippet reader, and a beat record that takes the request during the drain is dropped with its snippet. A write whose access phase is in the cycle of the clear is kept and takes the next beat record
    * - soft reset while a snippet is written
      - the snippet is dropped and counted in ``RING_DROPS`` of ring 2, as Records and rings describes
    * - soft reset while a model load runs
-     - the load ends with reason 12 (aborted) and interrupt 6, a pending bank is cleared and the active model is kept
+     - the load ends with reason 12 (aborted) and interrupt 6, a pending bank is cleared and the active model is kept. A load whose CRC word arrives in or before the access phase of the ``CTRL`` write ends with its own result, and the clear drops its bank if it is still pending. A CRC word that arrives later is dropped, and the load ends with reason 12
    * - soft reset while a filter commit is pending
      - the soft reset neither cancels nor delays the commit. It takes effect at the next tick that the engine starts, during the drain or after the clear (a tick in the cycle of the clear is not started), and until then ``COND_SELECT``, ``COND_COEF_DATA`` and ``COND_COMMIT`` writes are refused
    * - ``LEARN_TICKS`` write while the detector learns

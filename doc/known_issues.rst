@@ -28,7 +28,7 @@ Missed targets and weaknesses
    * - Paced detection with pacer pulse excision
      - The target is 99.5 % sensitivity and positive predictivity on paced records. The paced detection sweep runs ten paced records of 24 s through the signal model, with the pacer detector model marking the pulses and the excision model removing them, at each of the eight filter settings (``signal_path_paced_sweep_00`` to ``signal_path_paced_sweep_07`` in ``make regress``, 353 beats and 233 marks per setting). It gives 94.0 to 96.0 % sensitivity and 98.8 to 99.7 % positive predictivity, 94.8 % and 99.3 % over all 2,824 beats (146 missed, 19 false). Every missed beat is a broad complex (85 paced, 55 ventricular, 6 wide), and every false detection comes 80 to 109 ms after a paced or ventricular beat and at least 170 ms from the nearest pulse, a second detection of the same broad complex. No miss or false detection lies at a pulse's residual. The remaining gap is the broad-complex weakness of the detector (design review row 40), which excision cannot close. ``signal_path_paced_sweep_short`` (ten records of 6 s at select 0x00, 50 beats) gives 84.0 % and 93.3 % (8 missed, 3 false, the same causes). On the model alone ``signal_path_paced_a`` now scores 14 of 15 beats with no false detection (its spike-free copy 15 of 15) and ``signal_path_paced_b`` 14 of 17 with none (the spike-free copy the same).
    * - Signal path plan built in part
-     - The revised signal path plan is built in part. In the design are the excision delay line with its overshoot subtraction and straight-line fill, railed pulses and the mark decision at onset plus the longest width in the pacer detector, the count of late real-time beats (``RSYNC_LATE``) and the restore and join rule of a returning lead (``LEAD_RESTORES``, ``LEAD_JOINED``, ``JOIN_QUIET``). Not built are the timing signal less a learned mains estimate (the 21-tap timing FIR stays, so ``RSYNC_DELAY`` is clamped to 25), the quadratic fit whose span follows the rising width, the detection channel for broad complexes, a blanking length taken from the measured residue, and the restore of all three filter sections to the steady state of the present input. Two real attempts were made at each of the two targets behind them. For paced detection, railed pulses with the later decision and then excision were built, and the paced sweep reaches 94.8 % and 99.3 %. A broad-complex channel was then worked through on the Python model, where ``qrs_energy_spread`` lost no beat, and its review found six faults of high severity (a locked zone after one missed beat, lost first beats of a ventricular run, late pulses on paced beats, false pulses after flat learning), so it was not built. For R-sync jitter, the third timing design was worked through on both models (0.51 to 0.73 ms on the complexes with an R wave of the mixed records) and a polarity-free first-lobe pick on the Python model, whose review found five faults of high severity. Neither is built, and the RTL spreads by 1.30 to 2.87 ms on the mixed records. The rows above and below give each figure, its test and its cause.
+     - The revised signal path plan is built in part. In the design are the excision delay line with its overshoot subtraction and straight-line fill, railed pulses and the mark decision at onset plus the longest width in the pacer detector, the count of late real-time beats (``RSYNC_LATE``) and the restore and join rule of a returning lead (``LEAD_RESTORES``, ``LEAD_JOINED``, ``JOIN_QUIET``). Not built are the timing signal less a learned mains estimate (the 21-tap timing FIR stays, so ``RSYNC_DELAY`` is clamped to 25), the quadratic fit whose span follows the rising width, the detection channel for broad complexes, and a blanking length taken from the measured residue. Two real attempts were made at each of the two targets behind them. For paced detection, railed pulses with the later decision and then excision were built, and the paced sweep reaches 94.8 % and 99.3 %. A broad-complex channel was then worked through on the Python model, where ``qrs_energy_spread`` lost no beat, and its review found six faults of high severity (a locked zone after one missed beat, lost first beats of a ventricular run, late pulses on paced beats, false pulses after flat learning), so it was not built. For R-sync jitter, the third timing design was worked through on both models (0.51 to 0.73 ms on the complexes with an R wave of the mixed records) and a polarity-free first-lobe pick on the Python model, whose review found five faults of high severity. Neither is built, and the RTL spreads by 1.30 to 2.87 ms on the mixed records. The rows above and below give each figure, its test and its cause.
    * - Pulse on an R wave under excision
      - Excision replaces the span with a straight line and takes the level at the span end, less the baseline before it, as the overshoot, so an R wave under the span is cut and its slope after the span is taken for a tail. This is not corrected. A hand estimate gives up to 0.22 mV of tail or step for a 1.5 mV R wave under the span. On the record of ``signal_path_excision_on_r`` (model alone, 22 marks, nine pulses on R waves) one pulse on an R wave left 4.7 mV in the decimator output and 1.4 mV in the conditioned output, with a slope above 10 µV per tick up to mark tick + 138, and the record loses one paced beat that its spike-free copy keeps (2 missed against 1). The other pulses on R waves left 4 to 204 µV.
    * - Pulses past full scale and the saturation flag

@@ -679,8 +679,9 @@ R-sync
 The pin is driven by rise and fall events. An event at tick k with offset o
 (0..8191) happens in cycle ``min(u(k) + o, u(k + 1))``: o cycles after the
 output cycle of tick k, or at the output cycle of tick k + 1 if that comes
-first. With ticks 8,192 cycles apart the first term always applies, so the
-offset is exact. With the fast tick spacing of the unit testbench the event
+first. ``rsync_o`` reads 1 from the cycle of a rise event and 0 from the
+cycle of a fall event. With ticks 8,192 cycles apart the first term always
+applies, so the offset is exact. With the fast tick spacing of the unit testbench the event
 falls on tick k + 1.
 
 A real-time beat that gets a pulse, decided at tick T with apex tick ``Ft``
