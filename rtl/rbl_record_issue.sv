@@ -19,7 +19,6 @@ module rbl_record_issue
     input  logic      [                 31:0] snippet_base_i,
     input  logic                              pick_valid_i,
     input  logic                              pick_ring_i,
-    input  logic                              pick_epoch_i,
     input  logic      [   WordIndexWidth-1:0] pick_total_i,
     input  logic      [                 31:0] pick_address_i,
     output logic                              record_busy_o,
@@ -28,7 +27,7 @@ module rbl_record_issue
     output logic                              record_done_o,
     input  axi_data_t                         record_word_i,
     input  logic                              snippet_accept_i,
-    input  logic                              snippet_epoch_i,
+    input  logic                              snippet_restart_i,
     input  logic      [   RingIndexWidth-1:0] snippet_slot_i,
     input  logic                              snippet_start_ready_i,
     output logic                              snippet_start_o,
@@ -43,7 +42,6 @@ module rbl_record_issue
     input  logic                              tracker_ready_i,
     output logic                              burst_push_o,
     output logic      [  RingSelectWidth-1:0] burst_ring_o,
-    output logic                              burst_epoch_o,
     output logic                              burst_last_o,
     output logic                              aw_valid_o,
     output axi_addr_t                         aw_address_o,
@@ -72,7 +70,6 @@ module rbl_record_issue
   typedef struct packed {
     logic valid;
     ring_select_t ring;
-    logic epoch;
     word_index_t total;
     word_index_t aw_words;
     word_index_t w_words;
@@ -84,7 +81,7 @@ module rbl_record_issue
     logic held;
     logic started;
     logic discard;
-    logic epoch;
+    logic stale;
     index_t slot;
     word_index_t aw_words;
     word_index_t w_words;
@@ -192,7 +189,7 @@ module rbl_record_issue
       && (snippet_q.aw_words != word_index_t'(SnippetRecordWords)) && !snippet_owed
       && (32'(snippet_count_i) >= 32'(snippet_burst));
   assign snippet_turn = aw_free && !record_wants && snippet_room && snippet_ready;
-  assign snippet_stale = !snippet_q.started && (snippet_q.epoch != snippet_epoch_i);
+  assign snippet_stale = !snippet_q.started && (snippet_q.stale || snippet_restart_i);
 
   assign aw_load_record = aw_free && record_wants;
   assign aw_load_snippet = snippet_turn && !snippet_stale
@@ -223,13 +220,11 @@ module rbl_record_issue
     w_queue_in.snippet = !aw_load_record;
     w_queue_in.len = BurstLenWidth'((aw_load_record ? record_burst : snippet_burst) - 1'b1);
     if (aw_load_record) begin
-      burst_ring_o  = record_q.ring;
-      burst_epoch_o = record_q.epoch;
-      burst_last_o  = (record_q.aw_words + record_burst == record_q.total);
+      burst_ring_o = record_q.ring;
+      burst_last_o = (record_q.aw_words + record_burst == record_q.total);
     end else begin
-      burst_ring_o  = ring_select_t'(RingSnippets);
-      burst_epoch_o = snippet_q.epoch;
-      burst_last_o  = (snippet_q.aw_words + snippet_burst == word_index_t'(SnippetRecordWords));
+      burst_ring_o = ring_select_t'(RingSnippets);
+      burst_last_o = (snippet_q.aw_words + snippet_burst == word_index_t'(SnippetRecordWords));
     end
   end
 
@@ -280,7 +275,6 @@ module rbl_record_issue
     end else if (pick_valid_i) begin
       record_d.valid = 1'b1;
       record_d.ring = ring_select_t'(pick_ring_i);
-      record_d.epoch = pick_epoch_i;
       record_d.total = pick_total_i;
       record_d.aw_words = '0;
       record_d.w_words = '0;
@@ -307,9 +301,11 @@ module rbl_record_issue
     end else if (snippet_accept_i) begin
       snippet_d = '0;
       snippet_d.held = 1'b1;
-      snippet_d.epoch = snippet_epoch_i;
       snippet_d.slot = snippet_slot_i;
     end else begin
+      if (snippet_restart_i && !snippet_q.started) begin
+        snippet_d.stale = 1'b1;
+      end
       if (aw_load_snippet) begin
         snippet_d.started  = 1'b1;
         snippet_d.aw_words = snippet_q.aw_words + snippet_burst;
@@ -410,6 +406,10 @@ module rbl_record_issue
   a_snippet_completed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     snippet_q.held && !snippet_done |=> snippet_q.held);
+
+  a_stale_snippet_not_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snippet_stale |-> !aw_load_snippet && !snippet_start_o);
 
   a_snippet_not_started_in_discard :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

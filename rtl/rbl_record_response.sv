@@ -12,7 +12,6 @@ module rbl_record_response
     input  logic                       clear_i,
     input  logic                       push_i,
     input  logic [RingSelectWidth-1:0] ring_i,
-    input  logic                       epoch_i,
     input  logic                       last_i,
     output logic                       ready_o,
     output logic [BurstCountWidth-1:0] outstanding_o,
@@ -20,7 +19,6 @@ module rbl_record_response
     input  logic [                1:0] b_resp_i,
     output logic                       b_ready_o,
     output logic [       NumRings-1:0] complete_o,
-    output logic                       complete_epoch_o,
     output logic                       complete_failed_o
 );
 
@@ -30,7 +28,6 @@ module rbl_record_response
 
   typedef struct packed {
     ring_select_t ring;
-    logic epoch;
     logic last;
   } burst_t;
 
@@ -46,9 +43,8 @@ module rbl_record_response
   logic   snippet_failed_d;
 
   // Track every burst until its response
-  assign tracker_in.ring  = ring_i;
-  assign tracker_in.epoch = epoch_i;
-  assign tracker_in.last  = last_i;
+  assign tracker_in.ring = ring_i;
+  assign tracker_in.last = last_i;
 
   rbl_fifo #(
       .data_t(burst_t),
@@ -104,7 +100,6 @@ module rbl_record_response
   end
 
   assign b_ready_o = tracker_valid;
-  assign complete_epoch_o = tracker_out.epoch;
   assign complete_failed_o = burst_failed;
 
   // Assertions

@@ -9,7 +9,10 @@ module rbl_record_stage
     localparam int unsigned RingSelectWidth = 2,
     localparam int unsigned WordIndexWidth = $clog2(SnippetRecordWords + 1),
     localparam int unsigned RecordWordWidth = $clog2(BeatRecordWords),
-    localparam int unsigned SnippetCountWidth = $clog2(SnippetFifoDepth + 1)
+    localparam int unsigned SnippetCountWidth = $clog2(SnippetFifoDepth + 1),
+    localparam int unsigned MaxFifoDepth = (Cfg.BeatFifoDepth > Cfg.EventFifoDepth) ?
+        Cfg.BeatFifoDepth : Cfg.EventFifoDepth,
+    localparam int unsigned FifoCountWidth = $clog2(MaxFifoDepth + 1)
 ) (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
@@ -20,7 +23,7 @@ module rbl_record_stage
     input  logic      [      RecordRings-1:0]                     accept_i,
     input  logic      [      RecordRings-1:0][              15:0] sequence_i,
     input  logic      [      RecordRings-1:0][RingIndexWidth-1:0] slot_i,
-    input  logic      [      RecordRings-1:0]                     epoch_i,
+    input  logic      [      RecordRings-1:0]                     restart_i,
     input  logic      [      RecordRings-1:0]                     start_ready_i,
     input  logic      [      RecordRings-1:0][              31:0] ring_base_i,
     output logic      [         NumRings-1:0]                     fifo_ready_o,
@@ -28,7 +31,6 @@ module rbl_record_stage
     input  logic                                                  busy_i,
     output logic                                                  pick_valid_o,
     output logic                                                  pick_ring_o,
-    output logic                                                  pick_epoch_o,
     output logic      [   WordIndexWidth-1:0]                     pick_total_o,
     output logic      [                 31:0]                     pick_address_o,
     output logic      [      RecordRings-1:0]                     start_o,
@@ -58,14 +60,14 @@ module rbl_record_stage
   typedef logic [RingSelectWidth-1:0] ring_select_t;
   typedef logic [RingIndexWidth-1:0] index_t;
 
+  typedef logic [FifoCountWidth-1:0] fifo_count_t;
+
   typedef struct packed {
-    logic epoch;
     index_t slot;
     logic [BeatRecordWords-1:0][31:0] words;
   } beat_entry_t;
 
   typedef struct packed {
-    logic epoch;
     index_t slot;
     logic [EventRecordWords-1:0][31:0] words;
   } event_entry_t;
@@ -110,8 +112,11 @@ module rbl_record_stage
   // Beat and event FIFOs
   logic [RecordRings-1:0] fifo_valid;
   logic [RecordRings-1:0] fifo_pop;
-  logic [RecordRings-1:0] fifo_epoch;
   index_t [RecordRings-1:0] fifo_slot;
+  fifo_count_t [RecordRings-1:0] fifo_count;
+  fifo_count_t [RecordRings-1:0] stale_q;
+  fifo_count_t [RecordRings-1:0] stale_d;
+  logic [RecordRings-1:0] stale_front;
   beat_entry_t beat_in;
   beat_entry_t beat_out;
   event_entry_t event_in;
@@ -129,10 +134,8 @@ module rbl_record_stage
 
   // Format records on arrival
   always_comb begin
-    beat_in.epoch  = epoch_i[RingBeats];
     beat_in.slot   = slot_i[RingBeats];
     beat_in.words  = beat_words(beat_i, sequence_i[RingBeats]);
-    event_in.epoch = epoch_i[RingEvents];
     event_in.slot  = slot_i[RingEvents];
     event_in.words = event_words(event_i, sequence_i[RingEvents]);
   end
@@ -188,10 +191,23 @@ module rbl_record_stage
       .count_o    (snippet_count_o)
   );
 
-  assign fifo_epoch[RingBeats] = beat_out.epoch;
-  assign fifo_slot[RingBeats] = beat_out.slot;
-  assign fifo_epoch[RingEvents] = event_out.epoch;
-  assign fifo_slot[RingEvents] = event_out.slot;
+  assign fifo_slot[RingBeats]   = beat_out.slot;
+  assign fifo_slot[RingEvents]  = event_out.slot;
+  assign fifo_count[RingBeats]  = fifo_count_t'(beat_count);
+  assign fifo_count[RingEvents] = fifo_count_t'(event_count);
+
+  // Count the entries queued before the last rising enable, which sit at the front of the FIFO
+  always_comb begin
+    for (int ring = 0; ring < RecordRings; ring++) begin
+      stale_front[ring] = restart_i[ring] || (stale_q[ring] != '0);
+      stale_d[ring] = stale_q[ring] - fifo_count_t'(fifo_pop[ring] && (stale_q[ring] != '0));
+      if (clear_i) begin
+        stale_d[ring] = '0;
+      end else if (restart_i[ring]) begin
+        stale_d[ring] = fifo_count[ring] - fifo_count_t'(fifo_pop[ring]);
+      end
+    end
+  end
 
   // Count what a soft reset drops
   assign flush_count_o[RingBeats] = FlushWidth'(beat_count);
@@ -209,7 +225,7 @@ module rbl_record_stage
       for (int offset = 1; offset <= RecordRings; offset++) begin
         candidate = last_ring_q ^ offset[0];
         if (!pick_valid_o && discard_o == '0 && fifo_valid[candidate]) begin
-          if (fifo_epoch[candidate] != epoch_i[candidate]) begin
+          if (stale_front[candidate]) begin
             discard_o[candidate] = 1'b1;
           end else if (start_ready_i[candidate]) begin
             pick_valid_o = 1'b1;
@@ -222,7 +238,6 @@ module rbl_record_stage
   end
 
   assign last_ring_d = pick_valid_o ? pick_ring_o : last_ring_q;
-  assign pick_epoch_o = fifo_epoch[pick_ring_o];
   assign pick_total_o = pick_ring_o ? word_index_t'(EventRecordWords) :
       word_index_t'(BeatRecordWords);
   assign pick_address_o = ring_base_i[pick_ring_o] + (pick_ring_o ?
@@ -254,8 +269,10 @@ module rbl_record_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_ring_q <= 1'b1;
+      stale_q <= '0;
     end else begin
       last_ring_q <= last_ring_d;
+      stale_q <= stale_d;
     end
   end
 
@@ -267,6 +284,13 @@ module rbl_record_stage
   a_snippet_fifo_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snippet_word_valid_i |-> snippet_fifo_ready);
+
+  a_stale_within_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stale_q[RingBeats] <= fifo_count[RingBeats] && stale_q[RingEvents] <= fifo_count[RingEvents]);
+
+  a_no_stale_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start_o & stale_front) == '0);
 
   a_snippet_words_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

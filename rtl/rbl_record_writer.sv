@@ -70,7 +70,7 @@ module rbl_record_writer
   logic [NumRings-1:0] accept;
   logic [NumRings-1:0][15:0] sequence_number;
   index_t [NumRings-1:0] slot;
-  logic [NumRings-1:0] epoch;
+  logic [NumRings-1:0] restart;
   logic [NumRings-1:0] start_ready;
   logic [NumRings-1:0] start;
   logic [NumRings-1:0] discard;
@@ -78,7 +78,6 @@ module rbl_record_writer
   logic [RecordRings-1:0] record_discard;
   logic [NumRings-1:0][FlushWidth-1:0] flush_count;
   logic [NumRings-1:0] complete;
-  logic complete_epoch;
   logic complete_failed;
   logic [NumRings-1:0] drop;
   logic [NumRings-1:0] error;
@@ -86,7 +85,6 @@ module rbl_record_writer
   // Record picked for writing
   logic pick_valid;
   logic pick_ring;
-  logic pick_epoch;
   word_index_t pick_total;
   logic [31:0] pick_address;
   logic record_busy;
@@ -110,7 +108,6 @@ module rbl_record_writer
   logic tracker_ready;
   logic burst_push;
   ring_select_t burst_ring;
-  logic burst_epoch;
   logic burst_last;
 
   // AXI channels
@@ -150,13 +147,12 @@ module rbl_record_writer
         .accept_o         (accept[ring]),
         .sequence_o       (sequence_number[ring]),
         .slot_o           (slot[ring]),
-        .epoch_o          (epoch[ring]),
+        .restart_o        (restart[ring]),
         .start_ready_o    (start_ready[ring]),
         .start_i          (start[ring]),
         .discard_i        (discard[ring]),
         .flush_count_i    (flush_count[ring]),
         .complete_i       (complete[ring]),
-        .complete_epoch_i (complete_epoch),
         .complete_failed_i(complete_failed),
         .drops_clear_i    (drops_clear_i[ring]),
         .failed_clear_i   (failed_clear_i[ring]),
@@ -193,7 +189,7 @@ module rbl_record_writer
       .accept_i            (accept[RecordRings-1:0]),
       .sequence_i          (sequence_number[RecordRings-1:0]),
       .slot_i              (slot[RecordRings-1:0]),
-      .epoch_i             (epoch[RecordRings-1:0]),
+      .restart_i           (restart[RecordRings-1:0]),
       .start_ready_i       (start_ready[RecordRings-1:0]),
       .ring_base_i         (ring_base_i[RecordRings-1:0]),
       .fifo_ready_o        (fifo_ready),
@@ -201,7 +197,6 @@ module rbl_record_writer
       .busy_i              (record_busy),
       .pick_valid_o        (pick_valid),
       .pick_ring_o         (pick_ring),
-      .pick_epoch_o        (pick_epoch),
       .pick_total_o        (pick_total),
       .pick_address_o      (pick_address),
       .start_o             (record_start),
@@ -232,7 +227,6 @@ module rbl_record_writer
       .snippet_base_i       (ring_base_i[RingSnippets]),
       .pick_valid_i         (pick_valid),
       .pick_ring_i          (pick_ring),
-      .pick_epoch_i         (pick_epoch),
       .pick_total_i         (pick_total),
       .pick_address_i       (pick_address),
       .record_busy_o        (record_busy),
@@ -241,7 +235,7 @@ module rbl_record_writer
       .record_done_o        (record_done),
       .record_word_i        (record_word),
       .snippet_accept_i     (accept[RingSnippets]),
-      .snippet_epoch_i      (epoch[RingSnippets]),
+      .snippet_restart_i    (restart[RingSnippets]),
       .snippet_slot_i       (slot[RingSnippets]),
       .snippet_start_ready_i(start_ready[RingSnippets]),
       .snippet_start_o      (snippet_start),
@@ -256,7 +250,6 @@ module rbl_record_writer
       .tracker_ready_i      (tracker_ready),
       .burst_push_o         (burst_push),
       .burst_ring_o         (burst_ring),
-      .burst_epoch_o        (burst_epoch),
       .burst_last_o         (burst_last),
       .aw_valid_o           (aw_valid),
       .aw_address_o         (aw_address),
@@ -282,7 +275,6 @@ module rbl_record_writer
       .clear_i          (clear_i),
       .push_i           (burst_push),
       .ring_i           (burst_ring),
-      .epoch_i          (burst_epoch),
       .last_i           (burst_last),
       .ready_o          (tracker_ready),
       .outstanding_o    (outstanding),
@@ -290,7 +282,6 @@ module rbl_record_writer
       .b_resp_i         (axi_rsp_i.b.resp),
       .b_ready_o        (b_ready),
       .complete_o       (complete),
-      .complete_epoch_o (complete_epoch),
       .complete_failed_o(complete_failed)
   );
 

@@ -21,13 +21,12 @@ module rbl_ring_state
     output logic                      accept_o,
     output logic [ SequenceWidth-1:0] sequence_o,
     output logic [RingIndexWidth-1:0] slot_o,
-    output logic                      epoch_o,
+    output logic                      restart_o,
     output logic                      start_ready_o,
     input  logic                      start_i,
     input  logic                      discard_i,
     input  logic [    FlushWidth-1:0] flush_count_i,
     input  logic                      complete_i,
-    input  logic                      complete_epoch_i,
     input  logic                      complete_failed_i,
     input  logic                      drops_clear_i,
     input  logic                      failed_clear_i,
@@ -51,7 +50,6 @@ module rbl_ring_state
 
   logic enable_q;
   logic enable_rise;
-  logic epoch_q;
   logic [SequenceWidth-1:0] sequence_q;
   index_t reserve_q;
   index_t complete_q;
@@ -88,6 +86,9 @@ module rbl_ring_state
 
   logic [HeldWidth-1:0] held_q;
   logic [HeldWidth-1:0] held_d;
+  logic [HeldWidth-1:0] earlier_q;
+  logic [HeldWidth-1:0] earlier_d;
+  logic complete_earlier;
   logic busy_q;
 
   // Step an index with wrap at the ring size
@@ -105,7 +106,7 @@ module rbl_ring_state
 
   // A rising enable restarts the ring in this cycle
   assign enable_rise = enable_i & !enable_q;
-  assign epoch_o = enable_rise ? !epoch_q : epoch_q;
+  assign restart_o = enable_rise;
   assign reserve_now = enable_rise ? '0 : reserve_q;
   assign complete_now = enable_rise ? '0 : complete_q;
   assign head_now = enable_rise ? '0 : head_q;
@@ -119,7 +120,8 @@ module rbl_ring_state
   assign slot_o = reserve_now;
 
   // Completions of an earlier enable are absorbed
-  assign complete_valid = complete_i & (complete_epoch_i == epoch_o) & !enable_rise;
+  assign complete_earlier = complete_i & (enable_rise | (earlier_q != '0));
+  assign complete_valid = complete_i & !complete_earlier;
   assign failed_record = complete_valid & complete_failed_i;
 
   // Publish in ring order, holding before a failed record while the error register is full
@@ -160,16 +162,12 @@ module rbl_ring_state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
-      epoch_q <= 1'b0;
       sequence_q <= '0;
       reserve_q <= '0;
       complete_q <= '0;
       head_q <= '0;
     end else begin
       enable_q <= enable_i;
-      if (enable_rise) begin
-        epoch_q <= !epoch_q;
-      end
 
       if (arrival_i) begin
         sequence_q <= sequence_o + 1'b1;
@@ -232,13 +230,27 @@ module rbl_ring_state
     end
   end
 
+  // Records of earlier enables leave in admission order, ahead of every later record, so a count
+  // of them tells each completion apart however many enables have passed. A discard is always of
+  // an earlier enable.
+  always_comb begin
+    earlier_d = earlier_q - HeldWidth'(complete_earlier) - HeldWidth'(discard_i);
+    if (clear_i) begin
+      earlier_d = '0;
+    end else if (enable_rise) begin
+      earlier_d = held_d - HeldWidth'(accept);
+    end
+  end
+
   // Busy is registered from the next state so the register read path sees a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
+      earlier_q <= '0;
       busy_q <= 1'b0;
     end else begin
       held_q <= held_d;
+      earlier_q <= earlier_d;
       busy_q <= (held_d != '0) || (head_d != complete_d) || error_valid_d;
     end
   end
@@ -308,6 +320,46 @@ module rbl_ring_state
 
   a_busy_after_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_q);
+
+  a_earlier_within_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) earlier_q <= held_q);
+
+  a_discard_only_earlier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    discard_i && !enable_rise |-> 32'(earlier_q) >= 32'(discard_i) + 32'(complete_i));
+
+  a_no_start_at_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_rise |-> !start_i);
+
+  // Count the records started under this enable apart from the earlier count, and check every
+  // completion against it, because in-order responses answer the earlier records first
+  logic [InflightWidth-1:0] started_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_now_q <= '0;
+    end else if (clear_i || enable_rise) begin
+      started_now_q <= '0;
+    end else begin
+      started_now_q <= started_now_q + InflightWidth'(start_i) - InflightWidth'(complete_valid);
+    end
+  end
+
+  a_started_now_within_inflight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started_now_q <= inflight_q);
+
+  a_completion_of_its_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete_i && !enable_rise |-> complete_valid == (started_now_q == inflight_q));
+
+  a_earlier_completion_moves_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete_i && (started_now_q != inflight_q) && !enable_rise
+    |=> complete_q == $past(
+      complete_q
+  ) && !$past(
+      failed_record
+  ));
 `endif
 
 endmodule
