@@ -331,6 +331,8 @@ module tb_record_writer;
   int unsigned stale_discards;
   int unsigned forced_errors;
   bit hold_responses;
+  int unsigned responses_released;
+  int unsigned reenable_checks;
   bit drain_request;
   bit [NumRings-1:0] force_error_clear;
   int unsigned old_records_written;
@@ -840,7 +842,9 @@ module tb_record_writer;
     model.old_inflight--;
     old_records_written++;
     address = ring_base[model.ring] + 32'(slot * model.words * 4);
-    if (!model.old_failed[slot]) begin
+
+    // Skip the data once a record of the newer enable has been addressed to the same slot
+    if (!model.old_failed[slot] && !(model.issued.exists(slot) && model.issued[slot] != 0)) begin
       foreach (model.old_expected[slot][index]) begin
         logic [31:0] got;
         got = memory.exists(address + 32'(4 * index)) ? memory[address+32'(4*index)] : 32'hX;
@@ -1151,9 +1155,11 @@ module tb_record_writer;
 
       // Offer the oldest response once its delay has passed
       if (!memory_b_valid || axi_req.b_ready) begin
-        if (b_queue.size() > 0 && b_queue[0].ready_cycle <= cycle && !hold_responses) begin
+        if (b_queue.size() > 0 && b_queue[0].ready_cycle <= cycle &&
+            (!hold_responses || responses_released != 0)) begin
           memory_b_valid <= 1'b1;
           memory_b_resp  <= b_queue[0].resp;
+          if (hold_responses) responses_released--;
         end else begin
           memory_b_valid <= 1'b0;
         end
@@ -1453,6 +1459,24 @@ module tb_record_writer;
         error_clear_rate = 0;
         traffic_cycles = 5000;
       end
+      "reenable_held", "reenable_many", "reenable_queued_beat", "reenable_queued_event": begin
+        beat_rate = 0;
+        event_rate = 0;
+        read_rate = 500;
+        error_clear_rate = 0;
+        ring_size[1] = 16'd6;
+        traffic_cycles = 5000;
+      end
+      "reenable_snippet": begin
+        snippets_on = 1;
+        beat_rate = 4;
+        event_rate = 4;
+        aw_ready_rate = 80;
+        w_ready_rate = 80;
+        b_delay_max = 10;
+        request_rate = 10;
+        traffic_cycles = 10000;
+      end
       "reset": begin
         beat_rate = 60;
         event_rate = 40;
@@ -1681,6 +1705,166 @@ module tb_record_writer;
       ring_tail[2]   <= '0;
       @(posedge clk);
       software_on = 1;
+    end
+  endtask
+
+  // Enable a ring again several times in a row, a few cycles apart
+  task automatic reenable_ring(int ring, int unsigned enables, int unsigned gap);
+    for (int unsigned count = 0; count < enables; count++) begin
+      @(posedge clk);
+      ring_enable[ring] <= 1'b0;
+      @(posedge clk);
+      ring_enable[ring] <= 1'b1;
+      ring_tail[ring]   <= '0;
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  // Release the held responses one at a time, checking the head after each against the rule
+  // that a response of an earlier enable moves nothing and every answered record steps it once
+  task automatic answer_one_by_one(int ring, int unsigned earlier, int unsigned records);
+    int unsigned earlier_left;
+    int unsigned answered;
+    int count;
+    earlier_left = earlier;
+    answered = 0;
+    while (answered < records) begin
+      int owner;
+      int unsigned slot;
+      int unsigned word;
+      bit last;
+      count = 0;
+      while (b_queue.size() == 0 && count < 5000) begin
+        @(negedge clk);
+        count++;
+      end
+      if (count >= 5000) begin
+        fail($sformatf("ring %0d: only %0d of %0d records answered", ring, answered, records));
+        return;
+      end
+      if (!locate(b_queue[0].address, owner, slot, word)) owner = -1;
+      last = (owner == ring) && (word + b_queue[0].beats == RingWords[ring]);
+      responses_released = 1;
+      wait_response();
+      @(negedge clk);
+      @(negedge clk);
+      if (last && earlier_left != 0) begin
+        earlier_left--;
+        expect_head(ring, 0, "after the response of a record of an earlier enable");
+      end else if (last) begin
+        answered++;
+        $display("%0d ring %0d record %0d of the new enable answered, head %0d", cycle, ring,
+                 answered, ring_head[ring]);
+        expect_head(ring, answered % ring_size[ring], "after a record of the new enable");
+      end
+      reenable_checks++;
+    end
+    if (earlier_left != 0) fail($sformatf("%0d earlier records never answered", earlier_left));
+  endtask
+
+  // The first event's response owed across many enables, then five events of the newest
+  task automatic reenable_held_sequence(int unsigned enables, int unsigned gap);
+    int unsigned earlier;
+    repeat (50) @(posedge clk);
+    software_on = 0;
+    wait_until_idle(1);
+    expect_head(1, 0, "before the first event");
+
+    $display("%0d one event written with its response held", cycle);
+    hold_responses = 1;
+    produce(1);
+    while (!(rings[1].occupancy == 0 && aw_queue.size() == 0 && w_queue.size() == 0 &&
+             !axi_req.aw_valid && !axi_req.w_valid && b_queue.size() != 0)) begin
+      @(negedge clk);
+    end
+    earlier = 1;
+
+    $display("%0d enable the event ring %0d times with that response owed", cycle, enables);
+    reenable_ring(1, enables, gap);
+    @(negedge clk);
+    expect_busy(1, 1, "with the earlier record still owed");
+    expect_head(1, 0, "after the enables");
+
+    $display("%0d five events of the newest enable", cycle);
+    for (int record = 0; record < 5; record++) begin
+      produce(1);
+      repeat (3) @(negedge clk);
+    end
+    if (rings[1].accepted != 6) fail($sformatf("%0d events admitted", rings[1].accepted));
+    answer_one_by_one(1, earlier, 5);
+    hold_responses = 0;
+    expect_busy_fall(1, 5, "after the five events");
+  endtask
+
+  // A record queued behind a stalled record of the other ring across two enables of its ring
+  task automatic reenable_queued_sequence(int ring);
+    int other;
+    longint unsigned drops;
+    int count;
+    other = 1 - ring;
+    repeat (50) @(posedge clk);
+    software_on = 0;
+    wait_until_idle(0);
+    wait_until_idle(1);
+    drops = ring_drops[ring];
+
+    $display("%0d ring %0d record queued behind a stalled record of ring %0d", cycle, ring, other);
+    aw_ready_rate = 0;
+    w_ready_rate  = 0;
+    repeat (2) @(posedge clk);
+    produce(other);
+    repeat (5) @(posedge clk);
+    produce(ring);
+    repeat (3) @(negedge clk);
+    if (rings[ring].occupancy != 1 || rings[ring].issued[0] != 0) begin
+      fail($sformatf("ring %0d holds %0d records, %0d words of slot 0 addressed", ring,
+                     rings[ring].occupancy, rings[ring].issued[0]));
+    end
+
+    $display("%0d enable ring %0d twice with the record queued", cycle, ring);
+    reenable_ring(ring, 2, 20);
+    aw_ready_rate = 100;
+    w_ready_rate  = 100;
+    count = 0;
+    while (rings[ring].stale != 0 && count < 2000) begin
+      @(negedge clk);
+      count++;
+    end
+    if (rings[ring].stale != 0) fail("the queued record never left");
+    wait_until_idle(ring);
+    repeat (5) @(negedge clk);
+    expect_head(ring, 0, "after the queued record left");
+    if (ring_drops[ring] != 32'(drops + 1)) begin
+      fail($sformatf("ring %0d drops %0d, expected %0d", ring, ring_drops[ring], drops + 1));
+    end
+
+    $display("%0d three records of the newest enable", cycle);
+    for (int record = 0; record < 3; record++) begin
+      produce(ring);
+      repeat (3) @(negedge clk);
+    end
+    expect_busy_fall(ring, 3, "after three records of the newest enable");
+    reenable_checks++;
+  endtask
+
+  // Enable the snippet ring twice right after each of three admissions
+  task automatic reenable_snippet_sequence();
+    for (int round = 0; round < 3; round++) begin
+      int unsigned admitted;
+      int unsigned slot;
+      repeat (3000) @(posedge clk);
+      admitted = snippets_admitted;
+      while (snippets_admitted == admitted) @(posedge clk);
+      slot = current_snippet.slot;
+      $display("%0d enable the snippet ring twice with a snippet held and unstarted", cycle);
+      software_on = 0;
+      reenable_ring(2, 2, 0);
+      if (rings[2].issued.exists(slot) && rings[2].issued[slot] != 0) begin
+        fail("the snippet was addressed before the second enable");
+      end
+      @(posedge clk);
+      software_on = 1;
+      reenable_checks++;
     end
   endtask
 
@@ -2120,6 +2304,20 @@ module tb_record_writer;
                ));
         end
       end
+      "reenable_held", "reenable_many": begin
+        if (reenable_checks < 6) fail($sformatf("%0d directed head checks", reenable_checks));
+        if (old_records_written != 1) fail("the record of the first enable was not written");
+      end
+      "reenable_queued_beat", "reenable_queued_event": begin
+        if (reenable_checks != 1) fail("the directed sequence did not finish");
+        if (stale_discards != 1) fail($sformatf("%0d queued records dropped", stale_discards));
+      end
+      "reenable_snippet": begin
+        if (reenable_checks != 3) fail("the directed sequence did not finish");
+        if (snippet_discards != 3) begin
+          fail($sformatf("%0d held snippets discarded, expected 3", snippet_discards));
+        end
+      end
       "busy", "busy_error", "busy_drain": begin
         $display("%0d busy checks, %0d records of an earlier enable written", busy_checks,
                  old_records_written);
@@ -2143,6 +2341,8 @@ module tb_record_writer;
     stale_discards = 0;
     forced_errors = 0;
     hold_responses = 0;
+    responses_released = 0;
+    reenable_checks = 0;
     drain_request = 0;
     force_error_clear = '0;
     old_records_written = 0;
@@ -2235,6 +2435,19 @@ module tb_record_writer;
       error_clear_rate = 50;
     end
     if (test_name == "snippet_enable") snippet_enable_sequence();
+    if (test_name == "reenable_held") reenable_held_sequence(2, 200);
+    if (test_name == "reenable_many") reenable_held_sequence(300, 2);
+    if (test_name == "reenable_queued_beat") reenable_queued_sequence(0);
+    if (test_name == "reenable_queued_event") reenable_queued_sequence(1);
+    if (test_name == "reenable_snippet") reenable_snippet_sequence();
+    if (test_name.substr(0, 7) == "reenable" && test_name != "reenable_snippet") begin
+      $display("%0d directed enable checks done, %0d errors, random traffic follows", cycle, errors);
+      software_on = 1;
+      beat_rate = 20;
+      event_rate = 10;
+      error_rate = 20;
+      error_clear_rate = 50;
+    end
 
     // Start the counters just below saturation
     if (test_name == "full_ring" || test_name == "errors") begin
