@@ -303,7 +303,7 @@ module rbl_record_issue
       snippet_d.held = 1'b1;
       snippet_d.slot = snippet_slot_i;
     end else begin
-      if (snippet_restart_i && !snippet_q.started) begin
+      if (snippet_restart_i && snippet_q.held && !snippet_q.started) begin
         snippet_d.stale = 1'b1;
       end
       if (aw_load_snippet) begin
