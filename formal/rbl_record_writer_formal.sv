@@ -339,12 +339,11 @@ module rbl_record_writer_formal
   // Ring pointers and the records between them, as the induction needs them
   typedef struct packed {
     logic [1:0] ring;
-    logic epoch;
     logic last;
   } burst_t;
 
   burst_t [QueueDepth-1:0] t_entry;
-  logic   [  NumRings-1:0] ring_epoch;
+  logic   [  NumRings-1:0] ring_earlier;
 
   for (genvar index = 0; index < QueueDepth; index++) begin : g_burst
     assign t_entry[index] = dut.u_response.u_tracker.storage_q[index];
@@ -373,7 +372,7 @@ module rbl_record_writer_formal
     assign completed = dut.g_ring[ring].u_ring_state.complete_q;
     assign reserve = dut.g_ring[ring].u_ring_state.reserve_q;
     assign inflight = 3'(dut.g_ring[ring].u_ring_state.inflight_q);
-    assign ring_epoch[ring] = dut.g_ring[ring].u_ring_state.epoch_q;
+    assign ring_earlier[ring] = (dut.g_ring[ring].u_ring_state.earlier_q != '0);
 
     if (ring == 0) begin : g_beats
       assign fifo_count = 3'(dut.u_stage.beat_count);
@@ -430,7 +429,7 @@ module rbl_record_writer_formal
           assert ((queued == '0) && (inflight == '0) && (head == completed));
         end
         if (!enable_seen_q[ring]) begin
-          assert (!enable_last[ring] && (queued == '0) && (inflight == '0) && !ring_epoch[ring]);
+          assert (!enable_last[ring] && (queued == '0) && (inflight == '0));
           assert (tail == '0 && head == '0 && completed == '0 && reserve == '0);
           assert (open_q[ring] == '0);
         end
@@ -438,7 +437,16 @@ module rbl_record_writer_formal
     end
   end
 
-  // Every record, burst and snippet carries the epoch of its ring
+  // With one enable per ring nothing is left from an earlier enable
+  always_comb begin
+    if (rst_ni) begin
+      assert (ring_earlier == '0);
+      assert (dut.u_stage.stale_q == '0);
+      assert (!dut.u_issue.snippet_q.stale);
+    end
+  end
+
+  // Every record, burst and snippet belongs to an enabled ring
   always_comb begin
     if (rst_ni) begin
       // Match the bursts still owed on W with their response entries
@@ -475,15 +483,6 @@ module rbl_record_writer_formal
         if (position < int'(t_count)) begin
           assert (entry.ring != 2'd3);
           assert (enable_seen_q[entry.ring]);
-          assert (entry.epoch == ring_epoch[entry.ring]);
-        end
-        if (position < int'(dut.u_stage.beat_count)) begin
-          assert (dut.u_stage.u_beat_fifo.storage_q[(32'(dut.u_stage.u_beat_fifo.read_pointer_q) + position) % 2].epoch
-                  == ring_epoch[0]);
-        end
-        if (position < int'(dut.u_stage.event_count)) begin
-          assert (dut.u_stage.u_event_fifo.storage_q[(32'(dut.u_stage.u_event_fifo.read_pointer_q) + position) % 2].epoch
-                  == ring_epoch[1]);
         end
       end
       assert ((32'(dut.u_stage.u_beat_fifo.write_pointer_q) + 2 - 32'(dut.u_stage.u_beat_fifo.read_pointer_q)) % 2
@@ -493,7 +492,6 @@ module rbl_record_writer_formal
       assert (32'(dut.u_stage.beat_count) <= 2 && 32'(dut.u_stage.event_count) <= 2);
       if (dut.u_issue.record_q.valid) begin
         assert (enable_seen_q[dut.u_issue.record_q.ring]);
-        assert (dut.u_issue.record_q.epoch == ring_epoch[dut.u_issue.record_q.ring]);
         if (dut.u_issue.record_q.ring == 2'd0) begin
           assert (dut.u_stage.beat_count != '0);
         end else begin
@@ -502,7 +500,6 @@ module rbl_record_writer_formal
       end
       if (dut.u_issue.snippet_q.held) begin
         assert (enable_seen_q[2]);
-        assert (dut.u_issue.snippet_q.epoch == ring_epoch[2]);
       end
     end
   end
