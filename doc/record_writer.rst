@@ -182,7 +182,7 @@ Ring busy
 ---------
 
 Each ring state keeps a count of its admitted records that are neither
-complete nor discarded. An admission adds one, and a completion (of either
+complete nor discarded. An admission adds one, and a completion (of any
 enable) or a discard subtracts one, so the count covers records in the FIFO,
 a held snippet and records awaiting responses. ``ring_busy_o`` is a flop that
 holds, from the cycle after each edge, whether any of these holds:
@@ -275,6 +275,17 @@ the enable without being published, and ``RING_ERROR`` keeps its value.
 Clearing ``RING_CTRL.ENABLE`` only stops admission. Records admitted earlier
 are still written and published under the rules of the Publication section,
 and ``RING_BASE`` and ``RING_SIZE`` cannot change until ``ring_busy_o`` falls.
+
+The records of earlier enables are counted, not tagged, so they are told apart
+from the current ones however many enables pass while they are queued or on
+the bus. At a rising enable the ring state takes its count of admitted records
+that are neither complete nor discarded, less a record admitted in that cycle,
+as its count of earlier records. Records of one ring leave in admission order,
+so a completion that comes while this count is not zero belongs to an earlier
+enable and only lowers the count, as every discard does. In the same way the
+stage counts the entries of each record FIFO that were queued before the last
+rising enable and discards at the front while that count is not zero, and the
+enable marks a held snippet stale if its first address has not been issued.
 
 Snippet reader
 --------------
@@ -458,6 +469,18 @@ stated above.
    * - ``snippet_enable``
      - snippet ring disabled and enabled again in the two cycles after each of five admissions
      - the five held snippets are discarded unwritten and counted, later snippets start again at slot 0
+   * - ``reenable_held``
+     - event ring of 6 slots enabled again twice, 200 cycles apart, while the response of its first event is held, then five events answered one response at a time
+     - the earlier response leaves the head at 0, and each later event moves it once, to 5
+   * - ``reenable_many``
+     - as ``reenable_held`` with 300 enables
+     - as ``reenable_held``
+   * - ``reenable_queued_beat``, ``reenable_queued_event``
+     - a beat (an event) queued behind a stalled event (beat) across two enables of its ring, then three records
+     - the queued record is dropped unwritten and counted once, and busy falls with the head at 3
+   * - ``reenable_snippet``
+     - snippet ring enabled again twice within four cycles of each of three admissions
+     - the three held snippets are discarded unwritten and counted
    * - ``busy``
      - an event in the cycle its ring is disabled, then an enable while an event awaits its response, then random traffic
      - busy rises in the cycle after the admission and falls in the first cycle with the final head, the earlier event is written in its slot and not published, and busy falls in the cycle after its response
