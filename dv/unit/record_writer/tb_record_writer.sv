@@ -1817,14 +1817,18 @@ module tb_record_writer;
     produce(ring);
     repeat (3) @(negedge clk);
     if (rings[ring].occupancy != 1 || rings[ring].issued[0] != 0) begin
-      fail($sformatf("ring %0d holds %0d records, %0d words of slot 0 addressed", ring,
-                     rings[ring].occupancy, rings[ring].issued[0]));
+      fail($sformatf(
+           "ring %0d holds %0d records, %0d words of slot 0 addressed",
+           ring,
+           rings[ring].occupancy,
+           rings[ring].issued[0]
+           ));
     end
 
     $display("%0d enable ring %0d twice with the record queued", cycle, ring);
     reenable_ring(ring, 2, 20);
     aw_ready_rate = 100;
-    w_ready_rate  = 100;
+    w_ready_rate = 100;
     count = 0;
     while (rings[ring].stale != 0 && count < 2000) begin
       @(negedge clk);
@@ -2441,7 +2445,8 @@ module tb_record_writer;
     if (test_name == "reenable_queued_event") reenable_queued_sequence(1);
     if (test_name == "reenable_snippet") reenable_snippet_sequence();
     if (test_name.substr(0, 7) == "reenable" && test_name != "reenable_snippet") begin
-      $display("%0d directed enable checks done, %0d errors, random traffic follows", cycle, errors);
+      $display("%0d directed enable checks done, %0d errors, random traffic follows", cycle,
+               errors);
       software_on = 1;
       beat_rate = 20;
       event_rate = 10;
