@@ -58,6 +58,9 @@ module rbl_fir_engine
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
 
   logic running;
+  logic issue_kept;
+  logic read_kept;
+  logic product_kept;
 
   // Sequence state
   logic [PhaseWidth-1:0] cic_phase_q;
@@ -68,6 +71,7 @@ module rbl_fir_engine
   logic [Ring1Width-1:0] fill1_q;
   logic [Ring2Width-1:0] fill2_q;
   logic [Ring3Width-1:0] fill3_q;
+  logic [Ring3Width-1:0] timing_fill_q;
   logic second_due_q;
   logic timing_due_q;
   logic pass_mains_60_q;
@@ -126,6 +130,11 @@ module rbl_fir_engine
 
   assign running = run_i & ~clear_i;
 
+  // A stop drops a decimating pass, but the timing passes of a tick already out run to their end
+  assign issue_kept = running || (!clear_i && stage_q == StageTiming);
+  assign read_kept = running || (!clear_i && read_stage_q == StageTiming);
+  assign product_kept = running || (!clear_i && product_stage_q == StageTiming);
+
   // Step through taps, then leads, then the second stage when it is due
   always_comb begin
     unique case (stage_q)
@@ -140,7 +149,7 @@ module rbl_fir_engine
     unique case (stage_q)
       StageFirst: tap_live = (tap_q < tap_t'(fill1_q));
       StageSecond: tap_live = (tap_q < tap_t'(fill2_q));
-      default: tap_live = (tap_q < tap_t'(fill3_q));
+      default: tap_live = (tap_q < tap_t'(timing_fill_q));
     endcase
   end
 
@@ -168,6 +177,7 @@ module rbl_fir_engine
       fill1_q <= '0;
       fill2_q <= '0;
       fill3_q <= '0;
+      timing_fill_q <= '0;
       second_due_q <= 1'b0;
       timing_due_q <= 1'b0;
       pass_mains_60_q <= 1'b0;
@@ -175,7 +185,7 @@ module rbl_fir_engine
       stage_q <= StageFirst;
       lead_q <= '0;
       tap_q <= '0;
-    end else if (!running) begin
+    end else if (clear_i) begin
       cic_phase_q <= '0;
       mid_phase_q <= '0;
       newest1_q <= '0;
@@ -184,6 +194,7 @@ module rbl_fir_engine
       fill1_q <= '0;
       fill2_q <= '0;
       fill3_q <= '0;
+      timing_fill_q <= '0;
       second_due_q <= 1'b0;
       timing_due_q <= 1'b0;
       pass_mains_60_q <= 1'b0;
@@ -193,7 +204,7 @@ module rbl_fir_engine
       tap_q <= '0;
     end else begin
       // Store a CIC sample and start stage 1 on every fourth
-      if (in_valid_i) begin
+      if (run_i && in_valid_i) begin
         cic_phase_q <= cic_phase_q + 1'b1;
         newest1_q   <= newest1_q + 1'b1;
         if (fill1_q != '1) begin
@@ -222,6 +233,11 @@ module rbl_fir_engine
         end
       end
 
+      // Keep the tick's timing fill for its passes, because a stop clears fill3_q before they read
+      if (out_valid_q) begin
+        timing_fill_q <= fill3_q;
+      end
+
       // Start the timing passes in the cycle after the tick strobe, so that a
       // commit taking effect at this tick has already reached mains_60_i
       timing_due_q <= out_valid_q;
@@ -234,7 +250,7 @@ module rbl_fir_engine
       end
 
       // Advance the read sequence
-      if (active_q) begin
+      if (active_q && issue_kept) begin
         if (!last_tap) begin
           tap_q <= tap_q + 1'b1;
         end else begin
@@ -249,6 +265,24 @@ module rbl_fir_engine
               active_q <= 1'b0;
             end
           end
+        end
+      end
+
+      // Restart the counts on a stop and drop a decimating pass. The ring
+      // pointers carry on, because the fill counts alone decide which taps
+      // read zero, and a timing pass may still be reading ring 3.
+      if (!run_i) begin
+        cic_phase_q  <= '0;
+        mid_phase_q  <= '0;
+        fill1_q      <= '0;
+        fill2_q      <= '0;
+        fill3_q      <= '0;
+        second_due_q <= 1'b0;
+        if (active_q && stage_q != StageTiming) begin
+          active_q <= 1'b0;
+          stage_q <= StageFirst;
+          lead_q <= '0;
+          tap_q <= '0;
         end
       end
     end
@@ -270,14 +304,10 @@ module rbl_fir_engine
       read_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
       done_q <= 1'b0;
-    end else if (!running) begin
-      read_valid_q <= 1'b0;
-      product_valid_q <= 1'b0;
-      done_q <= 1'b0;
     end else begin
-      read_valid_q <= active_q;
-      product_valid_q <= read_valid_q;
-      done_q <= product_valid_q & product_last_q;
+      read_valid_q <= active_q & issue_kept;
+      product_valid_q <= read_valid_q & read_kept;
+      done_q <= product_valid_q & product_last_q & product_kept;
     end
   end
 
@@ -345,7 +375,7 @@ module rbl_fir_engine
         ram_we[lead] = 1'b1;
         ram_addr[lead] = ram_addr_t'(Ring3Base) + ram_addr_t'(newest3_q);
         ram_wdata[lead] = result;
-      end else if (running && active_q && lead_q == lead_t'(lead)) begin
+      end else if (issue_kept && active_q && lead_q == lead_t'(lead)) begin
         ram_req[lead] = 1'b1;
       end
     end
@@ -412,7 +442,7 @@ module rbl_fir_engine
       timing_mains_60_q <= 1'b0;
     end else begin
       timing_valid_q <= 1'b0;
-      if (running && done_q && done_stage_q == StageTiming) begin
+      if (done_q && done_stage_q == StageTiming) begin
         staged_timing_q[done_lead_q] <= result;
         if (done_lead_q == lead_t'(NumLeads - 1)) begin
           timing_valid_q <= 1'b1;
@@ -453,12 +483,17 @@ module rbl_fir_engine
     in_valid_i |-> !active_q && !read_valid_q && !product_valid_q && !done_q);
 
   a_timing_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     timing_due_q |-> !active_q && !in_valid_i);
 
   a_timing_after_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     timing_valid_q |-> since_tick_q == since_t'(TimingLatency));
+
+  // Only a clear or reset drops the timing sample of a tick that has come out
+  a_timing_every_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    out_valid_q |-> ##(TimingLatency) timing_valid_q);
 
   a_stage1_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
@@ -474,8 +509,8 @@ module rbl_fir_engine
   // Read the history on every tap cycle, because the accumulator takes rdata_o only in the cycle
   // after a read, and a history macro need not hold it through write and idle cycles
   a_tap_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
-    active_q |-> ram_req[lead_q] && !ram_we[lead_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    active_q && issue_kept |-> ram_req[lead_q] && !ram_we[lead_q]);
 
   // The timing sets reach 2^43.05 at full scale, the decimating stages stay below 2^43
   a_accumulator_headroom :
@@ -484,7 +519,7 @@ module rbl_fir_engine
       (acc_q[AccWidth-1] == acc_q[AccWidth-2]) && (acc_q[AccWidth-2] == acc_q[AccWidth-3]));
 
   a_timing_accumulator_headroom :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !running)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     product_valid_q && !product_first_q && product_stage_q == StageTiming |->
       acc_q[AccWidth-1] == acc_q[AccWidth-2]);
 `endif

@@ -166,8 +166,9 @@ def parse(path):
             elif tag == "O":
                 current["opens"].append((int(field[1]), int(field[2])))
             elif tag == "U":
-                current["timing"].append((int(field[1]), [int(v) for v in field[2:5]],
-                                          int(field[5])))
+                # A stopped tick's timing sample follows the end of its run, before the next run's ticks
+                owner = runs[-1] if runs and not current["ticks"] else current
+                owner["timing"].append((int(field[1]), [int(v) for v in field[2:5]], int(field[5])))
             elif tag == "B":
                 current["bits"].append((int(field[1]), int(field[2])))
             elif tag == "C":
@@ -177,15 +178,38 @@ def parse(path):
                                          [int(v) for v in field[5:8]]))
             elif tag == "E":
                 current["end"] = int(field[1])
+                current["reason"] = field[2]
                 runs.append(current)
                 current = {"bits": [], "cic": [], "ticks": [], "timing": [], "params": {}, "spans": [],
                            "opens": []}
     return name, params, runs, changes, usable_changes
 
 
-def check_run(index, run, first, second, timing_sets, changes, usable_changes, name=""):
+def timing_horizons(runs):
+    """Cycle of the clear, reset or end of the log that ends each run's timing samples.
+
+    A stop leaves the timing passes of a tick already out running, so only the next clear, reset or
+    the end of the log cuts them off.
+    """
+    horizons = []
+    for index, run in enumerate(runs):
+        later = [r["end"] for r in runs[index:] if r["reason"] != "stop"]
+        horizons.append(later[0] if later else run["end"])
+    return horizons
+
+
+def check_run(index, run, first, second, timing_sets, changes, usable_changes, name="", horizon=None):
     errors = 0
+    if horizon is None:
+        horizon = run["end"]
     bit_cycles = [cycle for cycle, _ in run["bits"]]
+    if not bit_cycles:
+        for kind in ("cic", "ticks", "timing"):
+            if run[kind]:
+                print(f"run {index}: {len(run[kind])} {kind} outputs without an accepted bit")
+                errors += 1
+        print(f"run {index}: no bits, ended by {run['reason']}")
+        return errors
     lead_bits = [[(word >> lead) & 1 for _, word in run["bits"]] for lead in range(LEADS)]
     models = [model(bits, first, second) for bits in lead_bits]
     if name == "excision":
@@ -238,7 +262,7 @@ def check_run(index, run, first, second, timing_sets, changes, usable_changes, n
               for lead in range(LEADS)]
     expected_timing = []
     for t, (cycle, _, _) in enumerate(expected_ticks):
-        if cycle + TIMING_OFFSET <= run["end"]:
+        if cycle + TIMING_OFFSET <= horizon:
             expected_timing.append((cycle + TIMING_OFFSET, [timing[lead][t] for lead in range(LEADS)],
                                     settings[t]))
     if len(expected_timing) != len(run["timing"]):
@@ -253,7 +277,7 @@ def check_run(index, run, first, second, timing_sets, changes, usable_changes, n
     switched = sum(1 for a, b in zip(settings, settings[1:]) if a != b)
     print(f"run {index}: {len(bit_cycles)} bits, {len(run['cic'])} CIC samples, "
           f"{len(run['ticks'])} ticks and {len(run['timing'])} timing samples compared, "
-          f"{switched} mains switches")
+          f"{switched} mains switches, ended by {run['reason']}")
     return errors
 
 
@@ -372,8 +396,10 @@ def main():
     if not runs:
         print("no runs in the log")
         errors += 1
+    horizons = timing_horizons(runs)
     for index, run in enumerate(runs):
-        errors += check_run(index, run, first, second, (timing50, timing60), changes, usable_changes, name)
+        errors += check_run(index, run, first, second, (timing50, timing60), changes, usable_changes, name,
+                            horizons[index])
     if name in ("sine", "stopband") and runs:
         errors += check_response(name, params, runs[0])
     if name == "timing_impulse" and runs:

@@ -34,6 +34,7 @@ module tb_decimator;
   logic rst_n;
   logic clear;
   logic run;
+  logic run_prev;
   logic mod_clk;
   logic [NumLeads-1:0] mod_data;
   logic mod_bit_valid;
@@ -359,15 +360,20 @@ module tb_decimator;
     end
   end
 
-  // Log and check outputs
+  // Log and check outputs. A strobe may still appear in the first cycle of a stop, never later.
   always @(posedge clk) begin
+    run_prev <= run;
     if (rst_n && cic_valid) begin
       $fdisplay(log_file, "C %0d %0d %0d %0d", cycle, cic_value(0), cic_value(1), cic_value(2));
+      if (!run && !run_prev) begin
+        $display("%0d: CIC sample while stopped", cycle);
+        errors++;
+      end
     end
     if (rst_n && sample_valid) begin
       $fdisplay(log_file, "S %0d %0d %0d %0d %0d %0d %0d", cycle, sample_value(0), sample_value(1),
                 sample_value(2), sample.saturated[0], sample.saturated[1], sample.saturated[2]);
-      if (!run) begin
+      if (!run && !run_prev) begin
         $display("%0d: tick while stopped", cycle);
         errors++;
       end
@@ -430,9 +436,9 @@ module tb_decimator;
     end
   endtask
 
-  // Close the current run and open the next one in the log
-  task automatic end_run();
-    $fdisplay(log_file, "E %0d", cycle);
+  // Close the current run and open the next one in the log, with the cycle and the cause of its end
+  task automatic end_run(string reason, longint last = cycle);
+    $fdisplay(log_file, "E %0d %s", last, reason);
     run_id++;
     ticks_in_run = 0;
     for (int lead = 0; lead < NumLeads; lead++) begin
@@ -445,7 +451,7 @@ module tb_decimator;
     longint stopped_at;
     run <= 1'b0;
     @(posedge clk);
-    end_run();
+    end_run("stop");
     stopped_at = cycle;
     repeat (cycles) begin
       @(posedge clk);
@@ -462,14 +468,14 @@ module tb_decimator;
     clear <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
-    end_run();
+    end_run("clear");
     $display("%0d: clear pulsed", cycle);
   endtask
 
   task automatic pulse_reset();
     rst_n <= 1'b0;
     @(posedge clk);
-    end_run();
+    end_run("reset");
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     $display("%0d: reset pulsed", cycle);
@@ -725,7 +731,7 @@ module tb_decimator;
     endcase
 
     @(posedge clk);
-    $fdisplay(log_file, "E %0d", cycle);
+    $fdisplay(log_file, "E %0d end", cycle);
     $fclose(log_file);
     if (errors == 0) begin
       $display("TEST PASSED: %s", test_name);
