@@ -281,6 +281,34 @@ def check_run(index, run, first, second, timing_sets, changes, usable_changes, n
     return errors
 
 
+def check_stops(runs, horizons, name):
+    """Offsets from the last tick strobe to each stop, and the timing samples that followed the stop."""
+    errors = 0
+    kept = set()
+    cut = set()
+    for run, horizon in zip(runs, horizons):
+        if run["reason"] != "stop" or not run["ticks"]:
+            continue
+        tick = run["ticks"][-1][0]
+        offset = run["end"] - tick
+        if offset >= TIMING_OFFSET:
+            continue
+        if any(cycle == tick + TIMING_OFFSET for cycle, _, _ in run["timing"]):
+            kept.add(offset)
+        elif tick + TIMING_OFFSET > horizon:
+            cut.add(offset)
+    print(f"stops after a tick strobe: timing sample kept at offsets {sorted(kept)}, "
+          f"dropped by a clear at {sorted(cut)}")
+    wanted = set(range(TIMING_OFFSET)) if name == "stop_sweep" else {0, 67}
+    if not wanted <= kept:
+        print(f"no kept timing sample for a stop at offsets {sorted(wanted - kept)}")
+        errors += 1
+    if name == "stop_restart" and len(cut) < 3:
+        print(f"only {len(cut)} timing samples dropped by a clear during a stop")
+        errors += 1
+    return errors
+
+
 def check_timing_delay(run):
     """Shift of each pulse's centroid from the tick samples to the timing samples."""
     errors = 0
@@ -402,6 +430,8 @@ def main():
                             horizons[index])
     if name in ("sine", "stopband") and runs:
         errors += check_response(name, params, runs[0])
+    if name in ("stop_sweep", "stop_restart"):
+        errors += check_stops(runs, horizons, name)
     if name == "timing_impulse" and runs:
         errors += check_timing_delay(runs[0])
     if name in ("timing_mains50", "timing_mains60"):

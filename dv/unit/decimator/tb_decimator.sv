@@ -495,6 +495,32 @@ module tb_decimator;
     $display("%0d: mains setting %0d Hz, %0d cycles after a tick", cycle, value ? 60 : 50, offset);
   endtask
 
+  // Stop the run from the cycle offset after a tick strobe for a number of cycles, and pulse a clear
+  // in cycle clear_at of the stop unless it is negative. The task works 1 ns after each edge, so that
+  // the loggers of that edge have written their lines before it logs the end of a run, and each
+  // change it makes applies to the next cycle.
+  task automatic stop_after_tick(int offset, int cycles, int clear_at = -1);
+    longint ended;
+    int span;
+    span = (clear_at >= cycles) ? clear_at + 1 : cycles;
+    @(posedge clk iff sample_valid);
+    repeat (CyclesPerTick - 1 + offset) @(posedge clk);
+    #1;
+    for (int step = 0; step < span; step++) begin
+      run   <= (step >= cycles);
+      clear <= (step == clear_at);
+      @(posedge clk);
+      ended = cycle;
+      #1;
+      if (step == 0 && clear_at != 0) end_run("stop", ended);
+      if (step == clear_at) end_run("clear", ended);
+    end
+    run   <= 1'b1;
+    clear <= 1'b0;
+    $display("%0d: stopped %0d cycles after a tick for %0d cycles, clear in stop cycle %0d", cycle,
+             offset, cycles, clear_at);
+  endtask
+
   // Clear in the middle of the timing passes
   task automatic clear_in_timing_pass();
     @(posedge clk iff sample_valid);
@@ -681,6 +707,48 @@ module tb_decimator;
         wait_ticks(40);
         switch_mains(1'b0, 67);
         wait_ticks(40);
+      end
+      "stop_sweep": begin
+        // Stop in every cycle from the tick strobe to the timing strobe, for one cycle, until the
+        // timing strobe, or past it
+        set_lead(0, KindRandom, 0.0, 0.0);
+        set_lead(1, KindSine, 0.4, 17.0);
+        set_lead(2, KindCoin, 0.0, 0.0);
+        run <= 1'b1;
+        for (int offset = 0; offset < TimingOffset; offset++) begin
+          wait_ticks(1);
+          case (offset % 3)
+            0: stop_after_tick(offset, 1);
+            1: stop_after_tick(offset, TimingOffset - offset);
+            default: stop_after_tick(offset, 100);
+          endcase
+        end
+        wait_ticks(2);
+      end
+      "stop_restart": begin
+        // Restart within the timing passes and fill the timing ring of the new run, stop a cycle
+        // before the strobe, and clear during or just after the timing passes of a stopped tick
+        set_lead(0, KindRandom, 0.0, 0.0);
+        set_lead(1, KindRandom, 0.0, 0.0);
+        set_lead(2, KindCoin, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(25);
+        stop_after_tick(0, 1);
+        wait_ticks(25);
+        stop_after_tick(67, 1);
+        wait_ticks(25);
+        stop_after_tick(-1, 1);
+        wait_ticks(3);
+        stop_after_tick(5, 40, 0);
+        wait_ticks(3);
+        stop_after_tick(10, 50, 1);
+        wait_ticks(3);
+        stop_after_tick(20, 60, 47);
+        wait_ticks(3);
+        stop_after_tick(20, 60, 48);
+        wait_ticks(3);
+        stop_after_tick(3, 1, 10);
+        wait_ticks(25);
       end
       "excision": begin
         // Paced pulses with overshoots, pairs close enough for a measurement at the next close, a
