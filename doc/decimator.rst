@@ -135,9 +135,12 @@ Run and clear
 
 The filters run while ``run_i`` is high and ``clear_i`` is low. In every cycle
 in which ``run_i`` is low or ``clear_i`` is high, the CIC registers, the bit
-and sample counters, the FIR history fill counts and the FIR sequence are
-cleared, and a pass that is under way is dropped without an output. The
-modulator clock and ``mod_bit_valid_o`` carry on.
+and sample counters and the FIR history fill counts are cleared, and a
+stage-1 or stage-2 pass that is under way is dropped without an output. The
+timing passes of a tick whose ``sample_valid_o`` has appeared are part of
+that tick. A stop lets them run to the end, and only ``clear_i`` or
+``rst_ni`` drops them (see Timing). The modulator clock and
+``mod_bit_valid_o`` carry on.
 
 A bit is accepted in a ``mod_bit_valid_o`` cycle in which ``run_i`` is high and
 ``clear_i`` is low. Bits of a run are numbered from 0, and the input to the
@@ -159,7 +162,8 @@ complete a cycle earlier.
 ``rst_ni`` sets ``cic_o``, ``sample_o``, ``timing_o``,
 ``timing_mains_60_o`` and ``mod_bit_o`` to zero, and ``clear_i`` sets
 ``cic_o``, ``sample_o``, ``timing_o`` and ``timing_mains_60_o`` to zero. While ``run_i`` is low,
-``cic_o`` and ``sample_o`` keep their last values.
+``cic_o`` and ``sample_o`` keep their last values, and ``timing_o`` changes at
+most once, with the timing sample of the last tick before the stop.
 
 CIC
 ---
@@ -751,9 +755,15 @@ six passes of a tick and starts the three timing passes in the second cycle
 after ``sample_valid_o``. They take 63 cycles, the pipeline three more, and
 ``timing_valid_o`` follows exactly 68 cycles after ``sample_valid_o``. The
 engine is idle when the next CIC sample arrives, so the spacing never varies.
-Like the other strobes, ``timing_valid_o`` appears only when the filters ran
-in every cycle up to the one before it. A stop or a clear in the 68 cycles
-after ``sample_valid_o`` therefore drops that tick's timing sample.
+Every ``sample_valid_o`` is followed by ``timing_valid_o`` exactly 68 cycles
+later, also when ``run_i`` falls in between, and the timing sample has the
+same value as without the stop. A ``clear_i`` from the ``sample_valid_o``
+cycle up to the cycle before the timing strobe drops that tick's timing
+sample, as the clear also drops the tick in the rest of the signal path. A
+run that is started again within the 68 cycles begins from a zero state as
+usual. The finishing passes read the timing ring with the fill count of
+their own tick, and the first CIC sample of the new run comes at least 498
+cycles after the restart, so the two never meet.
 
 The CIC and both FIR stages have linear phase. Their group delay is 4,510
 modulator bits (62 in the CIC, 480 in stage 1, 3,968 in stage 2), and the
@@ -885,7 +895,7 @@ the table matches a fresh run of the design script.
      - pass, aliases at -113.3, -114.6 and -106.4 dB
    * - ``decimator_run_clear``
      - stop in the middle of the stage-2 passes, clear and reset in the middle of a pass, a 700-cycle stop, a clear
-     - pass, no output while stopped, six runs each exact from a zero state
+     - pass, no CIC sample or tick while stopped, six runs each exact from a zero state
    * - ``decimator_timing_impulse``
      - 1 ms pulses at 0.5 of full scale every 100 ticks, 650 ticks at 50 Hz, then 650 at 60 Hz
      - pass, each pulse's centroid 10.0000 ticks later in the timing samples at both settings
@@ -898,6 +908,12 @@ the table matches a fresh run of the design script.
    * - ``decimator_timing_switch``
      - setting changed 0, 1, 2, 40, 67 and 5,000 cycles after a tick strobe, a clear 30 cycles into the timing passes
      - pass, every timing sample exact with the setting it reports
+   * - ``decimator_stop_sweep``
+     - a stop from every cycle 0 to 67 after a tick strobe, each for one cycle, up to the timing strobe or for 100 cycles, two ticks into each run
+     - pass, every stopped tick's timing sample 68 cycles after its strobe and exact, every new run exact from a zero state
+   * - ``decimator_stop_restart``
+     - one-cycle stops 0 and 67 cycles after a tick strobe with 25 ticks after each, a stop one cycle before the strobe, clears with a stop in the same cycle, in the next cycle, 67 and 68 cycles after the strobe and just after a one-cycle stop
+     - pass, every timing sample exact, kept after each stop and dropped by each clear up to 67 cycles after its tick strobe
    * - ``decimator_excision``
      - paced pulses with overshoots and span messages, close pairs, a railed lead, an unusable lead and a mains change, about 1,000 ticks
      - pass, every tick sample exact against the Python excision model over 10 spans and 25 tails, job cycles in the schedule above

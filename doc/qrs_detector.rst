@@ -196,7 +196,10 @@ Timing samples
 The timing sample of tick n is the timing-branch output whose newest
 decimator sample is the decimator sample of tick n. It arrives on
 ``timing_valid_i`` before the tick bus carries tick n, because the
-conditioning engine and signal quality add 121 cycles. The detector latches
+conditioning engine and signal quality add 121 cycles. This also holds when
+the run stops in between, because the decimator finishes the timing passes
+of every tick that it has put out. A ``clear_i`` in those cycles drops both
+the tick and its timing sample. The detector latches
 ``timing_i`` and ``timing_mains_60_i`` on ``timing_valid_i`` and uses them
 with the next tick strobe. ``timing_valid_i`` must be high exactly once in
 the cycles after the previous tick strobe (or after reset or ``clear_i``) and
