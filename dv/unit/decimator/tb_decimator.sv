@@ -34,6 +34,7 @@ module tb_decimator;
   logic rst_n;
   logic clear;
   logic run;
+  logic run_prev;
   logic mod_clk;
   logic [NumLeads-1:0] mod_data;
   logic mod_bit_valid;
@@ -359,15 +360,20 @@ module tb_decimator;
     end
   end
 
-  // Log and check outputs
+  // Log and check outputs. A strobe may still appear in the first cycle of a stop, never later.
   always @(posedge clk) begin
+    run_prev <= run;
     if (rst_n && cic_valid) begin
       $fdisplay(log_file, "C %0d %0d %0d %0d", cycle, cic_value(0), cic_value(1), cic_value(2));
+      if (!run && !run_prev) begin
+        $display("%0d: CIC sample while stopped", cycle);
+        errors++;
+      end
     end
     if (rst_n && sample_valid) begin
       $fdisplay(log_file, "S %0d %0d %0d %0d %0d %0d %0d", cycle, sample_value(0), sample_value(1),
                 sample_value(2), sample.saturated[0], sample.saturated[1], sample.saturated[2]);
-      if (!run) begin
+      if (!run && !run_prev) begin
         $display("%0d: tick while stopped", cycle);
         errors++;
       end
@@ -430,9 +436,9 @@ module tb_decimator;
     end
   endtask
 
-  // Close the current run and open the next one in the log
-  task automatic end_run();
-    $fdisplay(log_file, "E %0d", cycle);
+  // Close the current run and open the next one in the log, with the cycle and the cause of its end
+  task automatic end_run(string reason, longint last = cycle);
+    $fdisplay(log_file, "E %0d %s", last, reason);
     run_id++;
     ticks_in_run = 0;
     for (int lead = 0; lead < NumLeads; lead++) begin
@@ -445,7 +451,7 @@ module tb_decimator;
     longint stopped_at;
     run <= 1'b0;
     @(posedge clk);
-    end_run();
+    end_run("stop");
     stopped_at = cycle;
     repeat (cycles) begin
       @(posedge clk);
@@ -462,14 +468,14 @@ module tb_decimator;
     clear <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
-    end_run();
+    end_run("clear");
     $display("%0d: clear pulsed", cycle);
   endtask
 
   task automatic pulse_reset();
     rst_n <= 1'b0;
     @(posedge clk);
-    end_run();
+    end_run("reset");
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     $display("%0d: reset pulsed", cycle);
@@ -487,6 +493,32 @@ module tb_decimator;
     repeat (offset) @(posedge clk);
     mains_60 <= value;
     $display("%0d: mains setting %0d Hz, %0d cycles after a tick", cycle, value ? 60 : 50, offset);
+  endtask
+
+  // Stop the run from the cycle offset after a tick strobe for a number of cycles, and pulse a clear
+  // in cycle clear_at of the stop unless it is negative. The task works 1 ns after each edge, so that
+  // the loggers of that edge have written their lines before it logs the end of a run, and each
+  // change it makes applies to the next cycle.
+  task automatic stop_after_tick(int offset, int cycles, int clear_at = -1);
+    longint ended;
+    int span;
+    span = (clear_at >= cycles) ? clear_at + 1 : cycles;
+    @(posedge clk iff sample_valid);
+    repeat (CyclesPerTick - 1 + offset) @(posedge clk);
+    #1;
+    for (int step = 0; step < span; step++) begin
+      run   <= (step >= cycles);
+      clear <= (step == clear_at);
+      @(posedge clk);
+      ended = cycle;
+      #1;
+      if (step == 0 && clear_at != 0) end_run("stop", ended);
+      if (step == clear_at) end_run("clear", ended);
+    end
+    run   <= 1'b1;
+    clear <= 1'b0;
+    $display("%0d: stopped %0d cycles after a tick for %0d cycles, clear in stop cycle %0d", cycle,
+             offset, cycles, clear_at);
   endtask
 
   // Clear in the middle of the timing passes
@@ -676,6 +708,48 @@ module tb_decimator;
         switch_mains(1'b0, 67);
         wait_ticks(40);
       end
+      "stop_sweep": begin
+        // Stop in every cycle from the tick strobe to the timing strobe, for one cycle, until the
+        // timing strobe, or past it
+        set_lead(0, KindRandom, 0.0, 0.0);
+        set_lead(1, KindSine, 0.4, 17.0);
+        set_lead(2, KindCoin, 0.0, 0.0);
+        run <= 1'b1;
+        for (int offset = 0; offset < TimingOffset; offset++) begin
+          wait_ticks(1);
+          case (offset % 3)
+            0: stop_after_tick(offset, 1);
+            1: stop_after_tick(offset, TimingOffset - offset);
+            default: stop_after_tick(offset, 100);
+          endcase
+        end
+        wait_ticks(2);
+      end
+      "stop_restart": begin
+        // Restart within the timing passes and fill the timing ring of the new run, stop a cycle
+        // before the strobe, and clear during or just after the timing passes of a stopped tick
+        set_lead(0, KindRandom, 0.0, 0.0);
+        set_lead(1, KindRandom, 0.0, 0.0);
+        set_lead(2, KindCoin, 0.0, 0.0);
+        run <= 1'b1;
+        wait_ticks(25);
+        stop_after_tick(0, 1);
+        wait_ticks(25);
+        stop_after_tick(67, 1);
+        wait_ticks(25);
+        stop_after_tick(-1, 1);
+        wait_ticks(3);
+        stop_after_tick(5, 40, 0);
+        wait_ticks(3);
+        stop_after_tick(10, 50, 1);
+        wait_ticks(3);
+        stop_after_tick(20, 60, 47);
+        wait_ticks(3);
+        stop_after_tick(20, 60, 48);
+        wait_ticks(3);
+        stop_after_tick(3, 1, 10);
+        wait_ticks(25);
+      end
       "excision": begin
         // Paced pulses with overshoots, pairs close enough for a measurement at the next close, a
         // railed lead, an unusable lead and a mains change, with span messages as the pacer gives them
@@ -725,7 +799,7 @@ module tb_decimator;
     endcase
 
     @(posedge clk);
-    $fdisplay(log_file, "E %0d", cycle);
+    $fdisplay(log_file, "E %0d end", cycle);
     $fclose(log_file);
     if (errors == 0) begin
       $display("TEST PASSED: %s", test_name);
