@@ -81,8 +81,8 @@ proofs are k-induction proofs of depth 3, with a base case of 3 steps from
 reset. Their harnesses state the invariants that the induction needs as
 assertions, so these are proved along with the property: for the record
 writer the W beats owed per burst, the response entry of each burst, the ring
-pointers in ring order and the epochs, and for the model store the loader
-state against the target bank, the read bursts outstanding and the age order
+pointers in ring order and the counts of records of earlier enables, and for
+the model store the loader state against the target bank, the read bursts outstanding and the age order
 of the slots.
 
 .. list-table::

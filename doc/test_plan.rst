@@ -550,7 +550,7 @@ lists behind a changed unit or model whenever that unit or model changes.
      - none
    * - Decimator
      - CIC and FIR response behind the 64-sample excision delay line, saturation, run and clear, timing branch
-     - ``decimator_saturation``, ``decimator_sine``, ``decimator_random``, ``decimator_stopband``, ``decimator_run_clear``, ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``decimator_timing_switch``
+     - ``decimator_saturation``, ``decimator_sine``, ``decimator_random``, ``decimator_stopband``, ``decimator_run_clear``, ``decimator_timing_impulse``, ``decimator_timing_mains50``, ``decimator_timing_mains60``, ``decimator_timing_switch``, ``decimator_stop_sweep``, ``decimator_stop_restart``
      - none
    * - Pacer detector
      - pulse widths and sizes, railed pulses and rails, biphasic pulses and pulse pairs, noise and bursts, windows, span messages, lead-off, register controls
@@ -602,7 +602,7 @@ lists behind a changed unit or model whenever that unit or model changes.
      - none
    * - Record writer
      - rings, errors, full rings and FIFOs, burst limits, drain, snippets, the ring busy bit
-     - ``record_writer_basic``, ``record_writer_random``, ``record_writer_random_seed5``, ``record_writer_errors``, ``record_writer_full_ring``, ``record_writer_fifo_full``, ``record_writer_burst_limit_1``, ``record_writer_burst_limit_2``, ``record_writer_burst_clamp_0``, ``record_writer_burst_clamp_9``, ``record_writer_drain``, ``record_writer_drain_seed9``, ``record_writer_enable``, ``record_writer_reset``, ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_busy``, ``record_writer_snippet_drain``, ``record_writer_snippet_enable``, ``record_writer_busy``, ``record_writer_busy_error``, ``record_writer_busy_drain``
+     - ``record_writer_basic``, ``record_writer_random``, ``record_writer_random_seed5``, ``record_writer_errors``, ``record_writer_full_ring``, ``record_writer_fifo_full``, ``record_writer_burst_limit_1``, ``record_writer_burst_limit_2``, ``record_writer_burst_clamp_0``, ``record_writer_burst_clamp_9``, ``record_writer_drain``, ``record_writer_drain_seed9``, ``record_writer_enable``, ``record_writer_reset``, ``record_writer_snippet_stall``, ``record_writer_snippet_full``, ``record_writer_snippet_truncate``, ``record_writer_snippet_busy``, ``record_writer_snippet_drain``, ``record_writer_snippet_enable``, ``record_writer_busy``, ``record_writer_busy_error``, ``record_writer_busy_drain``, ``record_writer_reenable_held``, ``record_writer_reenable_many``, ``record_writer_reenable_queued_beat``, ``record_writer_reenable_queued_event``, ``record_writer_reenable_snippet``
      - none
    * - Record model
      - the rhythm and snippet models against their pages and the rhythm RTL
