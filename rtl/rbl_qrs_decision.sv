@@ -32,6 +32,7 @@ module rbl_qrs_decision
     input  change_count_t                      change_count_i,
     input  logic                               step_i,
     input  logic          [   SmoothWidth-1:0] smooth_i,
+    input  logic          [      NumLeads-1:0] joined_i,
     input  logic          [     PeakWidth-1:0] peak_i,
     input  logic                               span_valid_i,
     input  logic          [     PeakWidth-1:0] span_value_i,
@@ -107,6 +108,7 @@ module rbl_qrs_decision
   typedef struct packed {
     logic learning;
     logic [LearnWidth-1:0] learn_count;
+    logic unjoined;
     level_t smooth_max;
     level_t smooth_previous;
     level_t smooth_older;
@@ -179,6 +181,8 @@ module rbl_qrs_decision
   short_t refractory_end;
   logic learn_end;
   logic learn_settled;
+  level_t learned_max;
+  logic unjoined;
   logic restart;
   fiducial_t result;
   tick_t watermark_next;
@@ -353,8 +357,12 @@ module rbl_qrs_decision
   // Skip the filter start-up transient, which would hold the threshold above every beat
   assign learn_settled = detect_q.learn_count >= LearnWidth'(LearnSettleTicks);
 
-  // Learn again when a pause expires with the levels at zero
-  assign restart = pause_expiry_i && (level_threshold == '0);
+  // Note a settled learning tick without a joined lead
+  assign unjoined = detect_q.unjoined || (detect_q.learning && learn_settled && (joined_i == '0));
+
+  // Learn again when the period ends with no levels or with a tick that had no joined lead
+  assign learned_max = (smooth_i > detect_q.smooth_max) ? smooth_i : detect_q.smooth_max;
+  assign restart = learn_end && ((learned_max < ThresholdFloor) || unjoined);
 
   // Signal and noise levels
   always_comb begin
@@ -362,7 +370,7 @@ module rbl_qrs_decision
     signal_next = detect_q.signal_level;
     delta = '0;
     if (learn_end) begin
-      signal_next = ((smooth_i > detect_q.smooth_max) ? smooth_i : detect_q.smooth_max) >> 1;
+      signal_next = learned_max >> 1;
     end else if (decide) begin
       delta = $signed({1'b0, episode_peak}) - $signed({1'b0, detect_q.signal_level});
       signal_next = SmoothWidth'($signed({1'b0, detect_q.signal_level}) + (delta >>> 3));
@@ -379,7 +387,7 @@ module rbl_qrs_decision
     noise_next = detect_q.noise_level;
     delta = '0;
     if (learn_end) begin
-      noise_next = ((smooth_i > detect_q.smooth_max) ? smooth_i : detect_q.smooth_max) >> 4;
+      noise_next = learned_max >> 4;
     end else if (noise_peak) begin
       delta = $signed({1'b0, detect_q.smooth_previous}) - $signed({1'b0, detect_q.noise_level});
       noise_next = SmoothWidth'($signed({1'b0, detect_q.noise_level}) + (delta >>> 3));
@@ -401,6 +409,7 @@ module rbl_qrs_decision
       // Learning
       if (detect_q.learning) begin
         detect_d.learn_count = detect_q.learn_count + 1'b1;
+        detect_d.unjoined = unjoined;
         if (learn_settled && smooth_i > detect_q.smooth_max) begin
           detect_d.smooth_max = smooth_i;
         end
@@ -442,8 +451,7 @@ module rbl_qrs_decision
       end
 
       // Restart learning from the reset state, keeping the smoother and blanking history and the
-      // eligible start. A kept armed bit would let a complex under way at the end of learning open
-      // a detection at once.
+      // eligible start that the end of learning set.
       if (restart) begin
         restart_state.smooth_previous = detect_d.smooth_previous;
         restart_state.smooth_older = detect_d.smooth_older;
@@ -498,7 +506,7 @@ module rbl_qrs_decision
   assign settled_o = detect_q.learning && learn_settled;
 
   // Let a returning lead wait for a quiet slope once levels exist
-  assign join_allowed_o = (join_quiet_i != '0) && !detect_q.learning && (level_threshold != '0);
+  assign join_allowed_o = (join_quiet_i != '0) && !detect_q.learning;
   assign join_level_o = JoinLevelWidth'(threshold >> JoinQuietShift);
 
   // Polarity events for the front end
@@ -570,6 +578,21 @@ module rbl_qrs_decision
 
   a_restart_alone :
   assert property (@(posedge clk_i) disable iff (assert_off) step_i && restart |-> !report);
+
+  a_restart_at_learn_end :
+  assert property (@(posedge clk_i) disable iff (assert_off) step_i && restart |-> learn_end);
+
+  a_unjoined_clear_unsettled :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    step_i && detect_q.learning && !learn_settled |-> !detect_q.unjoined);
+
+  a_unjoined_clear_past_learning :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    step_i && !detect_q.learning |-> !detect_q.unjoined);
+
+  a_level_past_learning :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    step_i && !detect_q.learning |-> level_threshold != '0);
 `endif
 
 endmodule

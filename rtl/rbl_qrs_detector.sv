@@ -207,6 +207,7 @@ module rbl_qrs_detector
       .change_count_i    (change_count),
       .step_i            (front_done),
       .smooth_i          (smooth),
+      .joined_i          (joined),
       .peak_i            (peak),
       .span_valid_i      (span_valid),
       .span_value_i      (span_value),
@@ -379,10 +380,15 @@ module rbl_qrs_detector
   assert property (@(posedge clk_i) disable iff (assert_off)
     tick_valid_i && seen_q |-> tick_i.index == last_index_q + 1'b1);
 
-  // A learning restart leaves the fit and R-sync alone, so neither may be busy at a pause expiry
   a_expiry_idle :
   assert property (@(posedge clk_i) disable iff (assert_off)
     front_done && pause_expiry |-> !fit_busy && !rsync_o);
+
+  // Check the end of every learning period, because a learning restart leaves the fit and R-sync
+  // alone
+  a_learn_end_idle :
+  assert property (@(posedge clk_i) disable iff (assert_off)
+    front_done && learn_end |-> !fit_busy && !rsync_o);
 `endif
 
 endmodule
