@@ -463,10 +463,9 @@ Learning
 
 A learning period normally lasts ``learn_ticks_i`` ticks (the
 ``LEARN_TICKS`` register, 2,560 after reset). One starts at reset, at
-``clear_i`` and after a pause expiry that restarts learning (see learning
-restart).
-After a pause expiry at tick T, tick T is processed as a tick past learning
-and the first learning tick is T + 1. Learning ticks are never eligible, and
+``clear_i`` and after a learning end that does not count (see learning
+restart). After such a learning end at tick T, the first learning tick of the
+new period is T + 1. Learning ticks are never eligible, and
 the detector only records ``smax``, the largest ``s[n]`` over them. The first
 384 learning ticks (``LearnSettleTicks``) are left out of ``smax`` in every
 learning period. After a reset the decimator and conditioning filters start
@@ -499,6 +498,27 @@ While the last learning tick is processed, the levels are set from
 ``smax``, the anchor becomes that tick's index as a virtual anchor, ``E``
 becomes the index plus one and the watermark becomes the index minus 10
 (the larger ``TimingDelay``).
+
+A learning period counts only when it has learned levels from a lead in use.
+The detector keeps an unjoined bit U for the running period. A settled
+learning tick (one whose learning count is at least 384) on which no lead is
+joined sets U. The joined bits are judged as for ``e[n]``, after that tick's
+own joins and leaves, so a lead that joins at tick n counts as joined for
+tick n and a lead that leaves at tick n does not. ``rst_ni``, ``clear_i`` and
+every learning restart clear U, so U is clear on the first learning tick of
+every period. The last learning tick is a settled tick and can set U itself.
+
+A learning end does not count when either of these holds after the last
+learning tick:
+
+- ``smax < 16``, so that the learned ``NPK`` would be zero
+- U is set
+
+The tick then ends with a learning restart (see learning restart). After a
+learning end that counts, learning is over until the next reset or
+``clear_i``. ``NPK`` is then at least 1, and every later noise peak keeps it
+there because its value v is at least 1, so L is never zero on a tick past
+learning.
 
 Noise peaks
 ^^^^^^^^^^^
@@ -822,10 +842,7 @@ fiducial was decided in the tick, the detector acts once:
    ``A + P - TimingDelay[M[T]]``, A becomes ``A + P`` as a virtual anchor,
    the stage becomes 0, ``E = max(E, T + 1)``, the block entries are emptied,
    the extremes return to zero and the signal level decays as in the
-   threshold table. The candidate is not held in this case. If ``L`` is zero
-   before the tick, learning restarts (see learning restart), so that the
-   levels are learned from the record rather than left at the floor. This
-   happens when every lead was out of use or flat through learning.
+   threshold table. The candidate is not held in this case.
 
 A deadline that falls while a detection is open waits until the detection is
 decided, and that decision restarts the timer, so a tick holds either a
@@ -840,12 +857,13 @@ the counter and the pulse are defined.
 Learning restart
 ^^^^^^^^^^^^^^^^
 
-A learning restart at tick T puts the detection state back where ``rst_ni``
+A learning restart happens at the last learning tick T of a period that does
+not count (see learning). It puts the detection state back where ``rst_ni``
 and ``clear_i`` put it, and keeps the signal path, the history and the
-outputs. Tick T is processed in full as a tick past learning, including the
-pause expiry and step 9 of the order of work, and the restart is the last
-step of the tick. Tick T + 1 is the first learning tick, with a learning count
-of 0. The restart sets the following state:
+outputs. Tick T is processed in full as the last learning tick, including the
+end of learning and step 9 of the order of work, and the restart is the last
+step of the tick. Tick T + 1 is the first learning tick of the new period,
+with a learning count of 0. The restart sets the following state:
 
 .. list-table::
    :header-rows: 1
@@ -854,6 +872,8 @@ of 0. The restart sets the following state:
      - Value for tick T + 1
    * - learning count and ``smax``
      - 0, learning
+   * - unjoined bit U
+     - clear
    * - ``SPK`` and ``NPK``
      - 0
    * - armed bit
@@ -867,7 +887,8 @@ of 0. The restart sets the following state:
    * - search-back candidate and stage
      - none, stage 0
 
-These registers keep their values, or take the values of the pause expiry:
+These registers keep their values, or the values that the end of learning
+gave them in tick T:
 
 .. list-table::
    :header-rows: 1
@@ -875,9 +896,8 @@ These registers keep their values, or take the values of the pause expiry:
    * - State
      - Value for tick T + 1
    * - anchor, ``E`` and watermark
-     - as set by the pause expiry (``A + P`` virtual, ``max(E, T + 1)`` and
-       ``A + P - TimingDelay[M[T]]``). The end of learning sets all three
-       again.
+     - as set by the end of learning in tick T (T as a virtual anchor,
+       T + 1 and T - 10). The next end of learning sets all three again.
    * - RR history
      - kept
    * - ``search_back_count_o``, ``search_back_drop_count_o``,
@@ -885,7 +905,8 @@ These registers keep their values, or take the values of the pause expiry:
      - kept
    * - low-pass filters and their two-tick history, ``s`` and its last two
        values, baselines, polarity scores ``Q_k``
-     - kept. The end of learning sets ``Q_k`` again from the extremes.
+     - kept. ``Q_k`` holds the scores that the end of learning set from the
+       extremes in tick T, and the next end of learning sets them again.
    * - use counts, quiet counts and joined bits
      - kept
    * - latched timing sample, window in force, ``since``, mains change
@@ -895,13 +916,16 @@ These registers keep their values, or take the values of the pause expiry:
      - kept until the next strobe
 
 No fit and no R-sync event can be pending at a restart, so the restart leaves
-the fit and ``rsync_o`` alone. A pause expiry never falls in the tick of a
-decision, and it comes at least ``PauseMin + ConfirmTicks`` = 424 ticks after
-the anchor. The fall event of the last pulse is at tick ``Ft + D - 1 + w``,
-at most ``RsyncDelayMax - 1 + RsyncWidthMax`` = 215 ticks after its apex
-tick, which is at or before the anchor. Assertions check that the fit is idle and
-``rsync_o`` low at every pause expiry, and that the armed bit is clear and no
-detection open on the first learning tick after a restart.
+the fit and ``rsync_o`` alone. A restart comes only at the end of a learning
+period, and learning ticks never decide a beat. A period lasts at least 674
+ticks (``LearnTicksMin``), far longer than the fit and than the 215 ticks
+(``RsyncDelayMax - 1 + RsyncWidthMax``) from an apex tick to the fall event
+of its pulse. No beat has been decided since the last reset or ``clear_i``
+either, because learning starts only there and at a restart. Assertions check that the fit
+is idle and ``rsync_o`` low at every end of learning, that the armed bit is
+clear and no detection open on the first learning tick after every restart,
+that U is clear on every tick whose learning count is below 384 and on every
+tick past learning, and that L is never zero on a tick past learning.
 
 Because the armed bit is clear when the restarted learning ends, the first
 tick past learning cannot open a detection, as after a reset. The detector
@@ -917,7 +941,9 @@ at a reported fiducial (to F) and at a pause expiry, to the values given
 above. No fiducial at or before the watermark is ever reported, and the
 watermark never decreases. After a pause expiry the beat tracker can close
 the post-RR of the beat at A, because the watermark has passed its reported
-tick plus P.
+tick plus P. Every end of learning sets it to T - 10, also when learning
+restarts, so with every lead out of use it rises by the learning length once
+per period.
 
 Lead join
 ---------
@@ -934,7 +960,6 @@ stands before tick n:
 
 - S (``join_quiet_i``) is not zero
 - tick n is not a learning tick
-- the level threshold L is not zero
 - at least one other lead is joined
 
 A lead waits under the rule at tick n when it is in use, has not joined before
@@ -1017,11 +1042,11 @@ example because the levels were learned from noise alone and lie below the
 lead's own noise, still joins at the first tick allowed by the other
 conditions once ``c_k`` is 4,095, about 3.8 s after it reached 255.
 
-The rule does not apply while learning, because no levels exist yet, or while
-L is zero, which happens only after a learning period whose smoothed energy
-stayed below 8, for example because no lead was joined (the next pause
-expiry then restarts learning). A lead then joins on its use count alone, as
-before. A lead in use from reset or ``clear_i`` therefore joins at its 255th
+The rule does not apply while learning, because no levels exist yet, and a
+lead then joins on its use count alone. L is zero only during learning,
+because a period that learns no levels or has a settled tick without a joined
+lead ends with a learning restart, and past learning L is at least 1 (see
+learning). A lead in use from reset or ``clear_i`` therefore joins at its 255th
 tick, inside the first learning period of at least 674 ticks, with the same
 low-pass values as before, and a record in which every lead stays in use
 from the start gives exactly the same results as before. A lead that comes
@@ -1044,8 +1069,8 @@ latched timing sample is pending. A tick strobe or timing strobe in the same
 cycle as ``clear_i`` is ignored, and a tick being processed when ``clear_i``
 rises is abandoned.
 
-A learning restart after a pause expiry returns only the detection state and
-keeps the rest (see learning restart).
+A learning restart returns only the detection state and keeps the rest (see
+learning restart).
 
 Order of work in one tick
 -------------------------
@@ -1060,14 +1085,14 @@ before it:
    ``p[n]``, then the baseline and extreme updates.
 3. Block shift and write of ``p[n]``, and ``p[n]`` into the delay line.
 4. Learning (on learning ticks nothing below runs, except the end of
-   learning).
+   learning and the learning restart).
 5. Noise peak and search-back candidate at n-1.
 6. Open detection update, or a new detection at n.
 7. Real-time decision, its fit and its report.
 8. Search-back deadline.
 9. Armed bit (cleared on a report, else set when past learning and
    ``s[n] < THR``), levels, polarity scores, R-sync events of tick n.
-10. Learning restart, when the pause expiry of step 8 restarts learning.
+10. Learning restart, at a learning end that does not count.
 
 Structure
 ---------
