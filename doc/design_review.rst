@@ -434,3 +434,8 @@ not exist yet says so, and the known-issues page lists it.
      - medium
      - The loader drops a beat that arrives in the first cycle of the drain, and a failed load that ends in that cycle takes reason 12, so a load running when the drain rises always ends aborted.
      - ``tree_drain_last_word`` (unit, ``make test``: the drain one word before, with and one word after the last word)
+   * - 80
+     - Every lead is off from reset and comes back shortly after the first learning period ends, with learning length 674 and pause length 400. Lead 0 joins on its use count alone, because the quiet rule needs L above zero, and the detector is armed at the floor threshold of 16. The P wave of the first beat crosses it, so a fiducial with an R-sync pulse comes five ticks before the pause expiry that would have restarted learning, and later detections open on complex tails and miss three beats. Learning restarted only at a pause expiry with zero levels, while detection ran at the floor as soon as a lead joined.
+     - high
+     - A learning period counts only when it has learned levels from a lead in use. A period whose ``smax`` is below 16, or that had a settled learning tick without a joined lead (the unjoined bit), ends with a learning restart at its last tick, which keeps the anchor, ``E`` and watermark that the end of learning set. The pause-expiry restart is removed, and an assertion checks that L is never zero past learning. The QRS detector page gives the rule.
+     - ``qrs_learn_attach`` (unit, ``make test``), ``top_learn_attach_short`` (top level, ``make test``)
