@@ -127,7 +127,7 @@ package rbl_pkg;
   localparam int unsigned PreFiducialMax = 128;
 
   // Lead return: restore delay after the usable value returns, and the detector join rule
-  localparam int unsigned RestoreDelay = 18;
+  localparam int unsigned RestoreDelay = 22;
   localparam int unsigned JoinTicks = 255;
   localparam int unsigned JoinWaitTicks = 4095;
   localparam int unsigned JoinQuietShift = 5;

@@ -4,7 +4,7 @@ class rbl_quality_model;
 
   localparam int unsigned FlatBlock = 2048;
   localparam int unsigned NoiseBlock = 256;
-  localparam int unsigned RestoreDelay = 18;
+  localparam int unsigned RestoreDelay = 22;
 
   // Registers
   logic [7:0] debounce = 8'd16;

@@ -385,10 +385,10 @@ module tb_signal_model;
     out = quality.process(in, '0, usable);
     check(usable[0] && out.quality[0].saturation, "run break clears the run flag, the restore mark stays");
 
-    $display("quality: restore request 18 ticks after the return, mark through the restore tick");
-    for (int tick = 2; tick <= 19; tick++) begin
+    $display("quality: restore request 22 ticks after the return, mark through the restore tick");
+    for (int tick = 2; tick <= 23; tick++) begin
       out = quality.process(in, '0, usable);
-      check(quality.restore[0] == (tick == 18), $sformatf("restore request at usable tick %0d", tick));
+      check(quality.restore[0] == (tick == 22), $sformatf("restore request at usable tick %0d", tick));
       check(out.quality[0].saturation, $sformatf("restore mark at usable tick %0d", tick));
     end
     out = quality.process(in, '0, usable);

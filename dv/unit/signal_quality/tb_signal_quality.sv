@@ -7,7 +7,7 @@ module tb_signal_quality;
 
   localparam int FlatBlock = 2048;
   localparam int NoiseBlock = 256;
-  localparam int RestoreTicks = 18;
+  localparam int RestoreTicks = 22;
 
   logic clk;
   logic rst_n;
@@ -542,10 +542,10 @@ module tb_signal_quality;
     send_clean(2);
     check_usable("lead-off debounced away", 0, 1'b1);
     send_clean(RestoreTicks - 2);
-    expect_count("17 usable ticks", 0, 0);
+    expect_count($sformatf("%0d usable ticks", RestoreTicks - 1), 0, 0);
     expect_flag("mark before the request", 0, FlagSaturation, 1'b1);
     send_clean(1);
-    expect_count("18th usable tick", 0, 1);
+    expect_count($sformatf("usable tick %0d", RestoreTicks), 0, 1);
     if (restore[0] !== 1'b1) begin
       $display("%0d: restore_o[0] low after the request tick", cycle);
       errors++;
@@ -577,7 +577,7 @@ module tb_signal_quality;
     send_clean(RestoreTicks + 4);
     expect_count("overlapping causes", 0, 2);
 
-    // A flagged tick when N is 16 and when it is 17 starts the wait again
+    // A flagged tick when N is 20 and when it is 21 starts the wait again
     for (int count = RestoreTicks - 2; count < RestoreTicks; count++) begin
       $display("lead 1 flagged again with N at %0d", count);
       send_clean(1, 3'b010);
