@@ -243,6 +243,26 @@ module tb_signal_path;
     compared[category]++;
   endfunction
 
+  // Bit patterns of period 32 per lead, each moving from its old to its new level at a set cycle
+  bit pattern_mode = 1'b0;
+  logic [31:0] pattern_old[NumLeads];
+  logic [31:0] pattern_new[NumLeads];
+  longint pattern_switch[NumLeads] = '{default: 0};
+  longint off_cycle = 0;
+  longint release_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Spread the ones of a level evenly over the period, so no run builds up
+  function automatic logic [31:0] level_pattern(int unsigned ones);
+    logic [31:0] pattern;
+    for (int position = 0; position < 32; position++) pattern[position] = (position * ones) % 32 < ones;
+    return pattern;
+  endfunction
+
+  // Hold leads 1 and 2 off between off_cycle and release_cycle, lead 0 never
+  always @(posedge clk)
+    if (pattern_mode)
+      foreach (lead_off[lead]) lead_off[lead] <= lead != 0 && cycle + 1 >= off_cycle && cycle + 1 < release_cycle;
+
   // Drive the modulators just after each rising edge of mod_clk_o
   logic mod_clk_previous = 1'b0;
   always @(posedge clk) begin
@@ -250,11 +270,19 @@ module tb_signal_path;
       real value[3];
       real time_s;
       logic [NumLeads-1:0] bits;
+      logic [31:0] pattern;
       time_s = bit_count * BitPeriod;
       if (first_bit_cycle < 0) first_bit_cycle = cycle;
-      source.sample(time_s, value);
-      foreach (modulators[lead]) bits[lead] = modulators[lead].step(value[lead]);
-      foreach (lead_off[lead]) lead_off[lead] <= source.lead_off(lead, time_s);
+      if (pattern_mode) begin
+        foreach (bits[lead]) begin
+          pattern = cycle + 1 >= pattern_switch[lead] ? pattern_new[lead] : pattern_old[lead];
+          bits[lead] = pattern[bit_count % 32];
+        end
+      end else begin
+        source.sample(time_s, value);
+        foreach (modulators[lead]) bits[lead] = modulators[lead].step(value[lead]);
+        foreach (lead_off[lead]) lead_off[lead] <= source.lead_off(lead, time_s);
+      end
       mod_data <= bits;
       driven.push_back(bits);
       bit_count++;
@@ -806,6 +834,99 @@ module tb_signal_path;
     end
   endfunction
 
+  // Returning leads read exactly 0 in every conditioned sample from their restore tick on, for a constant input
+  bit round_open = 1'b0;
+  logic [NumLeads-1:0] restore_sampled[$];
+  longint restore_tick[NumLeads];
+  int unsigned zero_checked[NumLeads];
+  int unsigned nonzero[NumLeads];
+  longint largest[NumLeads];
+
+  always @(negedge clk) if (rst_n && pattern_mode) begin
+    if (dec_valid) restore_sampled.push_back(restore);
+    if (cond_valid && restore_sampled.size() != 0) begin
+      logic [NumLeads-1:0] restored;
+      restored = restore_sampled.pop_front();
+      for (int lead = 1; lead < NumLeads; lead++) begin
+        if (!round_open) continue;
+        if (restored[lead]) begin
+          if (restore_tick[lead] >= 0)
+            fail("restore zero", $sformatf("lead %0d restored again at tick %0d", lead, cond_sample.index));
+          restore_tick[lead] = longint'(cond_sample.index);
+        end
+        if (restore_tick[lead] >= 0) begin
+          zero_checked[lead]++;
+          if (cond_sample.sample[lead] != 0) begin
+            nonzero[lead]++;
+            if (magnitude(real'(cond_sample.sample[lead])) > real'(largest[lead]))
+              largest[lead] = longint'(magnitude(real'(cond_sample.sample[lead])));
+          end
+        end
+      end
+    end
+  end
+
+  // Wait for the decimator strobe of a tick and give its cycle
+  task automatic wait_strobe(tick_t index, output longint at);
+    do @(negedge clk); while (!(dec_valid && timebase == index));
+    at = cycle;
+  endtask
+
+  // One lead return: leads 1 and 2 off, both released 18 cycles before the lead-off sample of tick
+  // release_tick, lead 1 on a new level from that cycle and lead 2 from 2,112 bits earlier
+  task automatic restore_round(int round, logic [7:0] round_debounce, logic [6:0] round_select, tick_t off_tick,
+                               tick_t release_tick, int unsigned ones_1, int unsigned ones_2);
+    longint at;
+
+    // Take both leads off, except in the first round, where they are off from the start
+    if (round != 0) begin
+      wait_strobe(off_tick, at);
+      release_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+      off_cycle = at + 100;
+    end
+
+    // Set the debounce and the sections while the leads are flagged
+    wait_strobe(off_tick + 10, at);
+    debounce <= round_debounce;
+    model.set_lead_off_debounce(round_debounce);
+    if (round_select != select) select_filters(round_select);
+    $display("tb_signal_path: round %0d, debounce %0d, select 0x%02h, release at tick %0d", round, round_debounce,
+             round_select, release_tick);
+
+    // Plan the release and both level changes from a strobe five ticks ahead
+    wait_strobe(release_tick - 5, at);
+    release_cycle = at + 5 * 8192 + 100;
+    foreach (pattern_old[lead]) pattern_old[lead] = pattern_new[lead];
+    pattern_new[1] = level_pattern(ones_1);
+    pattern_new[2] = level_pattern(ones_2);
+    pattern_switch[1] = release_cycle;
+    pattern_switch[2] = release_cycle - 2112 * 16;
+    foreach (restore_tick[lead]) begin
+      restore_tick[lead] = -1;
+      zero_checked[lead] = 0;
+      nonzero[lead] = 0;
+      largest[lead] = 0;
+    end
+    round_open = 1'b1;
+
+    // Check the returning leads for 150 ticks after the release
+    wait_strobe(release_tick + 150, at);
+    round_open = 1'b0;
+    $display("tb_signal_path: round %0d restored leads 1 and 2 in ticks %0d and %0d, lead 1 non-zero in %0d of %0d samples (largest %0d), lead 2 in %0d of %0d (largest %0d)",
+             round, restore_tick[1], restore_tick[2], nonzero[1], zero_checked[1], largest[1], nonzero[2],
+             zero_checked[2], largest[2]);
+    if (restore_tick[1] < 0 || restore_tick[1] != restore_tick[2])
+      fail("restore zero", $sformatf("round %0d: leads 1 and 2 not restored in one tick", round));
+    for (int lead = 1; lead < NumLeads; lead++) begin
+      if (zero_checked[lead] < 100)
+        fail("restore zero", $sformatf("round %0d: only %0d samples of lead %0d after its restore", round,
+             zero_checked[lead], lead));
+      if (nonzero[lead] != 0)
+        fail("restore zero", $sformatf("round %0d: lead %0d non-zero in %0d samples after its restore, largest %0d",
+             round, lead, nonzero[lead], largest[lead]));
+    end
+  endtask
+
   `include "tb_signal_path_paced.svh"
 
   initial begin
@@ -945,6 +1066,17 @@ module tb_signal_path;
       model.set_rsync_width(rsync_width);
     end
 
+    // Constant levels on every lead, leads 1 and 2 off through learning, a short learning period
+    if (test_name == "restore") begin
+      pattern_mode = 1'b1;
+      pattern_new[0] = level_pattern(17);
+      pattern_new[1] = level_pattern(16);
+      pattern_new[2] = level_pattern(16);
+      pattern_old = pattern_new;
+      learn_ticks = 12'd700;
+      model.set_learn_ticks(learn_ticks);
+    end
+
     // Sweep the paced records on the model alone
     if (test_name == "paced_sweep") begin
       paced_sweep(seconds, check_passed);
@@ -1072,6 +1204,12 @@ module tb_signal_path;
         $display("tb_signal_path: notch setting back 100 ms before the beat at %.4f s", truth[pick + 1]);
         select_filters(start_select);
         run_record(seconds - (cycle - first_bit_cycle) / 8192000.0);
+      end
+      "restore": begin
+        restore_round(0, 8'd1, 7'h01, 0, 720, 18, 14);
+        restore_round(1, 8'd2, 7'h01, 880, 920, 13, 19);
+        restore_round(2, 8'd0, 7'h06, 1080, 1120, 21, 12);
+        restore_round(3, 8'd4, 7'h07, 1280, 1320, 15, 17);
       end
       "excision": begin
         real change_s;
