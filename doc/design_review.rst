@@ -280,10 +280,10 @@ not exist yet says so, and the known-issues page lists it.
      - Under the quiet rule a lead joins only when no complex is in progress (no open detection and the smoothed energy of the previous tick below half the threshold) and neither the tick nor the one before is energy- or timing-blanked. A window that arrives after the tick it covers is not covered, and the detector page says so.
      - ``qrs_join_open``, ``qrs_join_blank``
    * - 49
-     - With a lead-off debounce of 0 or 1 the comparator is sampled once per tick, so a clear sample at tick n bounds the flagged input only at bit 512n + 536, and a restore in tick n + 17, whose sample starts at bit 512n + 195, still holds bits taken with the electrode off.
+     - With a lead-off debounce of 0 or 1 the comparator is sampled once per tick, so a clear sample at tick n bounds the flagged input only at bit 512n + 536. The decimator sample of tick m spans bits 512m - 10557 to 512m - 1537 with the 64-sample excision delay line, so a restore in tick n + 21, whose sample starts at bit 512n + 195, still holds bits taken with the electrode off.
      - low
-     - The restore comes 18 ticks after the return (``RestoreDelay``), whose sample starts at bit 512n + 707.
-     - ``signal_quality_restore``
+     - The restore comes 22 ticks after the return (``RestoreDelay``), whose sample starts at bit 512n + 707.
+     - ``signal_quality_restore``, ``signal_path_restore_zero``
    * - 50
      - The restore takes one raw sample as the steady state, so a restore on an R apex leaves about -0.71 mV 20 ticks later at the 0.5 Hz high-pass, and mains returns through the notch with its 64-tick time constant.
      - low

@@ -976,10 +976,13 @@ The lead counts as joined for the whole of tick n, so ``e[n]`` and ``p[n]``
 include it, and ``joined_o`` shows the new bit in the output cycle of tick n.
 
 The use count keeps a returning lead out while the signal quality unit
-schedules the restore of its conditioning chain, which happens 18 ticks after
+schedules the restore of its conditioning chain, which happens 22 ticks after
 the lead is usable again (see the signal quality page), and while the 21-tap
-timing FIR still holds decimator samples from before the lead came back. The
-quiet rule is added to the use count rather than put in its place. The count
+timing FIR still holds decimator samples from before the lead came back. With
+n the first tick in use, the last decimator sample that can hold flagged
+input is that of tick n + 21, and it leaves the timing FIR after tick n + 41.
+The earliest join on the count, at tick n + 254, therefore comes after both.
+The quiet rule is added to the use count rather than put in its place. The count
 still sets the earliest join where no levels exist to compare with, it
 covers the timing branch, which is not restored, and it keeps the join of a
 lead in use from the start on the tick where it always was.

@@ -158,12 +158,12 @@ Restore request
 A lead that was flagged and is usable again gets its conditioning chain
 restored once the decimator output is free of the flagged input (see the
 conditioning engine page). Each lead keeps a return bit W, a 5-bit return
-count N and a restore mark M, all zero after reset or a clear. With U the
-lead's value of ``usable_o`` for the tick, the unit updates W and N at each
-tick as follows:
+count N, which reaches at most 21, and a restore mark M, all zero after reset
+or a clear. With U the lead's value of ``usable_o`` for the tick, the unit
+updates W and N at each tick as follows:
 
 - if U is 0, then W becomes 1 and N becomes 0
-- else if W is 1 and N + 1 equals 18 (``RestoreDelay``), the tick raises a
+- else if W is 1 and N + 1 equals 22 (``RestoreDelay``), the tick raises a
   restore request, and W and N become 0
 - else if W is 1, then N becomes N + 1
 
@@ -172,21 +172,25 @@ a request for lead l until the next ``tick_valid_o``, and low otherwise. The
 conditioning engine samples it with its next ``in_valid_i``, so the lead is
 restored in the program of the following tick, the restore tick. When n is
 the first usable tick after one or more flagged ticks, the request is raised
-with tick n + 17 and the chain is restored in tick n + 18, provided that ticks
-n to n + 17 are all usable. A flagged tick in between starts the wait again.
+with tick n + 21 and the chain is restored in tick n + 22, provided that ticks
+n to n + 21 are all usable. A flagged tick in between starts the wait again.
 
-The delay of 18 ticks is the shortest that keeps every flagged input out of
-the restore. The decimator sample of tick m is computed from modulator bits
-512m - 8509 to 512m + 511 (the spans of the CIC and of both FIR stages on the
-decimator page). In the block, the ``in_valid_i`` of tick t comes 408 cycles
-after bit 512t + 511 (288 cycles in the decimator and 120 in the conditioning
-engine), so the run hits and the decimator flag of tick t cover every bit up
-to 512t + 536. The lead-off comparator is sampled only once per tick, in the
-same cycle. With a debounce of 2 or more, tick n - 1 has already sampled the
+The delay of 22 ticks is the shortest that keeps every flagged input out of
+the restore. By the formulas of the decimator page, the decimator sample of
+tick m reads stage-1 samples 4m - 59 to 4m + 3, which read the words 16m - 263
+to 16m + 15 that leave the excision delay line. The line delays by 64 samples,
+so these are CIC samples 16m - 327 to 16m - 49, and the sample of tick m is
+computed from modulator bits 512m - 10557 to 512m - 1537. In the block, the
+``in_valid_i`` of tick t comes 408 cycles after bit 512t + 511 (288 cycles in
+the decimator and 120 in the conditioning engine), so the run hits of tick t
+cover every bit up to 512t + 536. The decimator flag of tick t comes from its
+own sample, whose bits end at bit 512t - 1537, well before the bounds below.
+The lead-off comparator is sampled only once per tick, in the same cycle as
+the run hits. With a debounce of 2 or more, tick n - 1 has already sampled the
 electrode as connected, which bounds the flagged input at bit 512n + 24. With
 a debounce of 0 or 1, only the sample of tick n does, at bit 512n + 536. The
-sample of tick n + 18 starts at bit 512n + 707, after both bounds, while the
-sample of tick n + 17 starts at bit 512n + 195.
+sample of tick n + 22 starts at bit 512n + 707, after both bounds, while the
+sample of tick n + 21 starts at bit 512n + 195.
 
 In the block, ``restore_o`` of tick m - 1 changes 121 cycles after the
 conditioning engine's ``in_valid_i`` of that tick, at least 7 cycles before
@@ -200,11 +204,11 @@ then would take the steady state of a sample that means nothing. A lead that
 is flagged again in the restore tick itself is still restored in that tick,
 because its request came with the tick before, and its next return raises
 another request. A pacer pulse that drives the modulator past full scale for
-more than ``RUN_LIMIT`` bits also flags its lead, so that lead is restored 18
+more than ``RUN_LIMIT`` bits also flags its lead, so that lead is restored 22
 ticks after the flag clears, like any other return.
 
 The restore mark keeps the settling ticks out of clean beat records. Ticks n
-to n + 17 carry the decimator's settling and the old ringing of the chain, and
+to n + 21 carry the decimator's settling and the old ringing of the chain, and
 the restore tick carries the step to the restored value, but the lead's own
 lead-off and saturation tests pass them all. M is updated at each tick as
 follows:
@@ -214,8 +218,8 @@ follows:
   raised the request, then M becomes 0
 
 In a tick in which U is 1 and M is 1 before the update, the saturation flag of
-the lead in ``tick_o.quality`` is set. Ticks n to n + 18 therefore report
-saturation, the restore tick included, and the flag clears from tick n + 19
+the lead in ``tick_o.quality`` is set. Ticks n to n + 22 therefore report
+saturation, the restore tick included, and the flag clears from tick n + 23
 on. Beat quality masks, ``QUALITY`` and the rhythm unit see the mark like
 any other saturation. It never reaches ``usable_o``, because U must follow the
 lead's own flags to count the return, so the QRS detector uses the lead
@@ -301,6 +305,15 @@ intended tick.
    * - ``signal_quality_random``
      - 40,000 ticks at spacings of 1 to 5 cycles, random runs, bouncing comparators, a clear with a tick in its cycle, a reset with a tick in the first cycle after it
    * - ``signal_quality_restore``
-     - ``restore_o``, ``restore_count_o`` and the restore mark for a return from lead-off alone, from the decimator flag alone, from a modulator run alone and from overlapping causes, a flagged tick when N is 16 and when N is 17, a flagged restore tick, requests of two leads in one tick, the count wrapping after 256 requests, a clear with a request high
+     - ``restore_o``, ``restore_count_o`` and the restore mark for a return from lead-off alone, from the decimator flag alone, from a modulator run alone and from overlapping causes, a flagged tick when N is 20 and when N is 21, a flagged restore tick, requests of two leads in one tick, the count wrapping after 256 requests, a clear with a request high
+
+The signal path test ``signal_path_restore_zero`` runs the decimator, the
+conditioning engine and this unit against the signal model. Leads 1 and 2
+carry constant levels and return from lead-off together in four rounds, with
+debounces of 1, 2, 0 and 4 and the standard sections at three settings. Both
+are released 18 cycles before the lead-off sample of a tick, lead 1 moves to
+a new level in that cycle and lead 2 moved 2,112 bits earlier. The test
+checks that both leads are restored in one tick and read exactly 0 in every
+conditioned sample from that tick on.
 
 Every test passes with a random initial state and assertions on.
