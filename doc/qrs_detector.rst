@@ -1150,7 +1150,10 @@ says otherwise. In the latency tests the ticks around every expected R-sync
 rise are 8,192 cycles apart, as in the block, so the rising edge of
 ``rsync_o`` lands on its real cycle. The latency of a beat is the cycle of
 that edge, on a grid of 8,192 cycles per tick, minus the input apex, plus
-the 72,569 cycles from the modulator input to the detector's strobe.
+the 105,337 cycles from the modulator input to the detector's strobe (see
+R-sync latency). Every test with ``+measure_latency`` fails a pulsed beat
+whose latency reaches 50 ms and a spread of more than 8,192 cycles, each with
+its own message, and prints the smallest and largest latency.
 
 The testbench matches each annotation to the nearest fiducial within 100
 ticks and prints every miss and every false detection. Beats in the learning
@@ -1182,7 +1185,8 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - sensitivity and positive predictivity at least 99.5%
    * - ``qrs_apex_narrow_*``, ``qrs_apex_wide_*``
      - fixed 30, 60, 120 and 240 bpm, D from 24 to 32 before the clamp
-     - every beat real-time and on the apex
+     - every beat real-time and on the apex, latency below 50 ms for every
+       pulsed beat, spread at most 8,192 cycles
    * - ``qrs_apex_mix_30bpm`` to ``qrs_apex_mix_240bpm``
      - narrow, wide, broad ventricular and biphasic (S 0.9 to 0.97 of the R,
        20 ms later) complexes in turn, one lead sign pattern, 0.02 mV noise,
@@ -1434,12 +1438,19 @@ Results of the last run, on 70 tests:
    * - all other tests
      - 0 missed, 0 false
    * - all tests
-     - every run equal to the model, 51 of 70 pass (the model check of a
-       failing run was made by hand)
-   * - R-sync latency, narrow complexes (``qrs_apex_narrow_low_noise``, D = 25)
-     - 43.24 to 43.45 ms, spread 0.22 ms
+     - every run equal to the model, 51 of 70 pass (the runner checks a
+       failing run against the model too)
+   * - R-sync latency, narrow complexes at 30, 60, 120 and 240 bpm
+       (``qrs_apex_narrow_*``, D = 25)
+     - 47.26 to 47.47 ms, spread at most 0.09 ms in each test
+   * - R-sync latency, wide complexes at 30, 60, 120 and 240 bpm
+       (``qrs_apex_wide_*``, D = 25)
+     - 47.13 to 47.38 ms, spread at most 0.13 ms in each test
+   * - R-sync latency, narrow complexes with wander and mains
+       (``qrs_apex_narrow_low_noise``, D = 25)
+     - 47.24 to 47.45 ms, spread 0.22 ms
    * - R-sync latency at the smallest D (``qrs_apex_min_delay``)
-     - 43.50 to 43.76 ms, spread 0.26 ms, no beat late
+     - 47.50 to 47.76 ms, spread 0.26 ms, no beat late
    * - R-sync latency, mixed complexes
      - 41.67 to 43.89 ms at 30 bpm (D = 25), 44.21 to 45.51 ms at 60 bpm
        (D = 27), 45.19 to 48.06 ms at 120 bpm (D = 29), 42.09 to 43.62 ms at

@@ -965,8 +965,9 @@ module tb_qrs_detector;
           latency_count++;
           if (latency + TopOffset >= LatencyLimit) begin
             fail($sformatf(
-                 "R-sync latency %0d cycles for the beat at %0d reaches 50 ms",
+                 "R-sync latency %0d cycles (%.3f ms) for the beat at %0d reaches 50 ms",
                  latency + TopOffset,
+                 real'(latency + TopOffset) / 8192.0,
                  beats[b].tick
                  ));
           end
@@ -1067,7 +1068,10 @@ module tb_qrs_detector;
                  real'(latency_max - latency_min) / 8192.0);
         if (latency_max - latency_min > 8192) begin
           fail($sformatf(
-               "R-sync latency spread %0d cycles exceeds one tick", latency_max - latency_min));
+               "R-sync spread %0d cycles (%.3f ms) exceeds one tick",
+               latency_max - latency_min,
+               real'(latency_max - latency_min) / 8192.0
+               ));
         end
       end
     end
