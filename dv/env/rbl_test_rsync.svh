@@ -2,6 +2,9 @@
 
 class rbl_test_rsync extends rbl_test_base;
 
+  localparam longint LatencyLimit = 50 * 8192;
+  localparam longint SpreadLimit = 8192;
+
   int unsigned bpm;
   rbl_ecg_mixed mixed;
 
@@ -77,6 +80,7 @@ class rbl_test_rsync extends rbl_test_base;
     int pulses = 0;
     int scored = 0;
     int next = 0;
+    bit passed = 1;
 
     mixed.r_peaks(truth, until_s);
     mixed.beat_shapes(shapes, until_s);
@@ -98,13 +102,27 @@ class rbl_test_rsync extends rbl_test_base;
       $display("rsync: %s beat at %.4f s, pulse %0d cycles (%.3f ms) later", rbl_ecg_mixed::shape_name(shapes[k]),
                truth[k], latency, latency / 8192.0);
     end
-    $display("test %s: %0d of %0d beats with a pulse, latency %.3f to %.3f ms, spread %0d cycles (bounds 50 ms and 8192 cycles)",
-             name, pulses, scored, low / 8192.0, high / 8192.0, high - low);
+    $display("test %s: %0d of %0d beats with a pulse", name, pulses, scored);
     if (pulses < 2 || 4 * pulses < 3 * scored) begin
-      $display("test %s: fewer than three quarters of the beats got a pulse", name);
-      return 0;
+      $display("ERROR: test %s: %0d of %0d beats with a pulse, fewer than three quarters", name, pulses, scored);
+      passed = 0;
     end
-    return high < 409600 && high - low <= 8192;
+    if (pulses == 0) return 0;
+
+    // Judge latency and spread apart, so that the known spread never hides a late pulse
+    $display("test %s: R-sync latency at the pin %0d to %0d cycles, %.3f to %.3f ms (bound 50 ms)", name, low, high,
+             low / 8192.0, high / 8192.0);
+    $display("test %s: R-sync spread %0d cycles, %.3f ms (bound 8192 cycles)", name, high - low, (high - low) / 8192.0);
+    if (high >= LatencyLimit) begin
+      $display("ERROR: test %s: R-sync latency %0d cycles (%.3f ms) reaches 50 ms", name, high, high / 8192.0);
+      passed = 0;
+    end
+    if (high - low > SpreadLimit) begin
+      $display("ERROR: test %s: R-sync spread %0d cycles (%.3f ms) above one tick", name, high - low,
+               (high - low) / 8192.0);
+      passed = 0;
+    end
+    return passed;
   endfunction
 
 endclass
