@@ -69,7 +69,11 @@ an 8-core machine loaded by other jobs. You can run one test on its own with
 
 A test prints its steps as it runs and ends with ``TEST PASSED`` or
 ``TEST FAILED``. A test named in ``dv/known_failures.txt`` is listed in the
-known issues and still runs.
+known issues and still runs. The file gives the message (an extended regular
+expression) with which each such test is expected to fail, and the runner
+reports the test as a known failure only when every failure line of its log
+matches one of those messages and its post-check passes. A timeout, a crash, a
+missing build or any other failure fails the run.
 
 The reset, loader and beats-in-flight tests set ``LEARN_TICKS`` to 768 and
 place beats 240 or 300 ms apart from the start of the record. The 384 settled

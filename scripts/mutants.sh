@@ -99,7 +99,7 @@ run_one() {
     "$file" > "$copy/$file"
 
   # A test that fails on the product proves nothing about a mutant
-  if grep -qx "$test" dv/known_failures.txt 2> /dev/null; then
+  if grep -q "^$test[[:space:]]*|" dv/known_failures.txt 2> /dev/null; then
     echo "$id known-failure-test $test"
     return
   fi

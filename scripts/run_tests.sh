@@ -47,10 +47,17 @@ run_one() {
     if (( status == 124 )); then
       result=TIMEOUT
       echo "wall-clock limit of $limit s reached" >> "$log"
-    elif (( status == 0 )) && grep -q "TEST PASSED" "$log" \
-         && ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
-      result=PASS
-      if [[ -n "$check" ]] && ! (export OUTDIR="$outdir"; eval "$check") >> "$log" 2>&1; then
+    elif (( status != 0 )); then
+      echo "RUN FAILED: simulator exit status $status" >> "$log"
+    elif ! grep -q -e "TEST PASSED" -e "TEST FAILED" "$log"; then
+      echo "RUN FAILED: simulator ended without TEST PASSED or TEST FAILED" >> "$log"
+    else
+      grep -q "TEST PASSED" "$log" && ! grep -q -e "TEST FAILED" -e "%Error" "$log" && result=PASS
+
+      # Run the post-check after a failed simulation too, so that a known failure must still
+      # match its model
+      if [[ -n "$check" ]] && ! (export OUTDIR="$outdir" LOG="$log"; eval "$check") >> "$log" 2>&1; then
+        echo "CHECK FAILED: post-check of $name" >> "$log"
         result=FAIL
       fi
     fi
@@ -101,6 +108,56 @@ while IFS='|' read -r name bench args check; do
   trim "check_of[$name]" "${check:-}"
 done < <(cat "${lists[@]}")
 echo "${#names[@]} tests from ${#lists[@]} lists, $jobs jobs"
+
+# Read the known failures, one expected message (an extended regular expression) per line
+declare -A known_of
+if [[ -f $known ]]; then
+  while IFS= read -r line; do
+    trim line "$line"
+    [[ -z "$line" || "$line" == \#* ]] && continue
+    trim name "${line%%|*}"
+    message=
+    [[ $line == *\|* ]] && trim message "${line#*|}"
+    if [[ -z $message ]]; then
+      echo "known failure $name has no expected message in $known"
+      exit 1
+    fi
+    known_of[$name]+="$message"$'\n'
+  done < "$known"
+fi
+
+# Lines that mark a failure in any testbench log, apart from the bare verdict line
+failure_lines='\bERROR\b|MISMATCH|TEST FAILED|CHECK FAILED|RUN FAILED|%Error|%Fatal|Assertion failed'
+bare_verdict='^TEST FAILED(: [0-9]+ (errors|mismatches))?$'
+
+# Take a failed test as known only when it ran to its verdict and every failure line in its log
+# matches one of its expected messages. Leave the messages matched, or the first line left over.
+known_failure() {
+  local name=$1 result=$2 log=$3 line message explained
+  matched=
+  unexplained=
+  [[ -n "${known_of[$name]:-}" && -f $log ]] || return 1
+  if [[ $result != FAIL ]]; then
+    unexplained="a result of $result is never a known failure"
+    return 1
+  fi
+  while IFS= read -r line; do
+    [[ $line =~ $bare_verdict ]] && continue
+    explained=
+    while IFS= read -r message; do
+      if [[ -n $message && $line =~ $message ]]; then
+        explained=1
+        [[ $'\n'$matched == *$'\n'"$message"$'\n'* ]] || matched+="$message"$'\n'
+        break
+      fi
+    done <<< "${known_of[$name]}"
+    if [[ -z $explained ]]; then
+      unexplained=$line
+      return 1
+    fi
+  done < <(grep -E "$failure_lines" "$log")
+  [[ -n $matched ]]
+}
 
 # Guess a test's CPU seconds from its last run in this folder, else from its testbench and
 # simulated seconds
@@ -185,16 +242,27 @@ for name in "${names[@]}"; do
   result=FAIL
   [[ -f "$build/results/$name" ]] && read -r result < "$build/results/$name"
   [[ -s "$build/times/$name" ]] && test_cpu=$((test_cpu + $(< "$build/times/$name")))
+  log="$build/logs/$name.log"
   if [[ $result == PASS ]]; then
     passed=$((passed + 1))
-    echo "PASS  $name"
-  elif [[ -f $known ]] && grep -qx "$name" "$known"; then
+    if [[ -n "${known_of[$name]:-}" ]]; then
+      echo "PASS  $name (listed as a known failure, which can now be removed)"
+    else
+      echo "PASS  $name"
+    fi
+  elif known_failure "$name" "$result" "$log"; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN $name $result (listed in the known issues)"
+    echo "KNOWN $name $result, expected message matched:"
+    while IFS= read -r message; do
+      echo "      $message"
+    done <<< "${matched%$'\n'}"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name $result (log $build/logs/$name.log)"
-    tail -15 "$build/logs/$name.log" 2>/dev/null
+    echo "FAIL  $name $result (log $log)"
+    if [[ -n "${known_of[$name]:-}" ]]; then
+      echo "      listed as a known failure, but not with this failure${unexplained:+: $unexplained}"
+    fi
+    tail -15 "$log" 2>/dev/null
   fi
 done
 
