@@ -578,7 +578,7 @@ lists behind a changed unit or model whenever that unit or model changes.
      - none
    * - Signal model and signal path
      - the signal path model against the unit models, and the RTL signal path against it
-     - ``signal_model_modulator``, ``signal_model_ecg_source``, ``signal_model_ecg_mixed``, ``signal_model_decimator``, ``signal_model_timing_branch``, ``signal_model_pacer``, ``signal_model_cond``, ``signal_model_quality``, ``signal_model_qrs``, ``signal_model_qrs_noisy``, ``signal_model_timing``, ``signal_model_chain``, ``signal_model_apb``, ``signal_model_pacer_chain_short``, ``signal_path_ecg``, ``signal_path_commit``, ``signal_path_run``
+     - ``signal_model_modulator``, ``signal_model_ecg_source``, ``signal_model_ecg_mixed``, ``signal_model_decimator``, ``signal_model_timing_branch``, ``signal_model_pacer``, ``signal_model_cond``, ``signal_model_quality``, ``signal_model_qrs``, ``signal_model_qrs_noisy``, ``signal_model_timing``, ``signal_model_chain``, ``signal_model_apb``, ``signal_model_pacer_chain_short``, ``signal_path_ecg``, ``signal_path_commit``, ``signal_path_run``, ``signal_path_restore_zero``
      - ``signal_path_clear``, ``signal_path_lead_off``, ``signal_path_quality``, ``signal_path_detector``, ``signal_model_rsync``, ``signal_model_pacer_chain``, ``signal_path_rsync_select_00``, ``signal_path_rsync_select_01``, ``signal_path_rsync_select_02``, ``signal_path_rsync_select_03``, ``signal_path_rsync_select_04``, ``signal_path_rsync_select_05``, ``signal_path_rsync_select_06``, ``signal_path_rsync_select_07``, ``signal_path_rsync_min_delay``, ``signal_path_mains_change``, ``signal_path_paced_a``, ``signal_path_paced_b``, ``signal_path_pacer_false``, ``signal_path_pacer_false_b``
    * - Pacer pulse excision
      - the RTL signal path against the excision model on paced records, and the paced detection sweep

@@ -6,8 +6,7 @@ build=${1:-$root/build}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
 work=$build/gates
-netlist=$build/synth/results/asap7/rbl/base/1_synth.v
-[[ -s $netlist ]] || netlist=$build/synth/results/asap7/rbl/base/1_2_yosys.v
+netlist=$build/synth/results/asap7/rbl/base/1_synth_hold.v
 stdcell=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
 ram_models="$root/rtl/models/fakeram7_2048x39.sv $root/rtl/models/fakeram7_128x64.sv"
@@ -59,7 +58,8 @@ fail() {
 [[ -s $netlist ]] || fail "no netlist in $build/synth, run make synth BUILD=$build first"
 read_mark=$(dirname "$netlist")/1_1_yosys_canonicalize.rtlil
 [[ -e $read_mark ]] || read_mark=$netlist
-newer=$(find rtl syn/config.mk -newer "$read_mark" \( -name '*.sv' -o -name '*.f' -o -name '*.mk' \) | head -3 | tr '\n' ' ')
+newer=$(find rtl syn/config.mk syn/constraints.sdc syn/hold.tcl -newer "$read_mark" \
+  \( -name '*.sv' -o -name '*.f' -o -name '*.mk' -o -name '*.sdc' -o -name '*.tcl' \) | head -3 | tr '\n' ' ')
 [[ -z $newer ]] || fail "netlist older than $newer, run make synth BUILD=$build again"
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"
 gnu_time=/usr/bin/time

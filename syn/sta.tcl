@@ -1,17 +1,27 @@
-# Slow-corner timing of the synthesized netlist
+# Timing of the synthesized netlist at the slow and fast corners
 
-foreach lib $::env(STA_LIBS) {
-  read_liberty $lib
+define_corners WC BC
+foreach lib $::env(WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 read_verilog $::env(STA_NETLIST)
 link_design rbl_top
 read_sdc $::env(RBL_ROOT)/syn/constraints.sdc
 
 # Time data pins only, because the reset tree is not buffered before placement
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
-  -to [concat [all_registers -data_pins] [all_outputs]] -format full_clock_expanded
-report_checks -path_delay min -group_path_count 1 \
-  -to [concat [all_registers -data_pins] [all_outputs]]
-report_worst_slack -max -digits 1
-report_worst_slack -min -digits 1
+set endpoints [concat [all_registers -data_pins] [all_outputs]]
+foreach corner {WC BC} {
+  puts "sta: corner $corner"
+  report_checks -corner $corner -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+    -to $endpoints -format full_clock_expanded
+  report_checks -corner $corner -path_delay min -group_path_count 3 -endpoint_path_count 1 \
+    -to $endpoints
+  foreach delay {max min} {
+    set path [lindex [find_timing_paths -corner $corner -path_delay $delay -to $endpoints] 0]
+    puts [format "worst slack %s %s %.1f" $corner $delay [get_property $path slack]]
+  }
+}
 report_tns -digits 1

@@ -18,22 +18,42 @@ stat=$(ls "$work"/reports/asap7/rbl/base/synth_stat.txt 2> /dev/null || true)
 [[ -s $netlist ]] || { echo "synth: no netlist"; exit 1; }
 [[ -n $stat && -s $stat ]] || { echo "synth: no cell report"; exit 1; }
 
-echo "synth: timing the netlist at the slow corner"
-# Ask the flow for its slow-corner libraries, without the settings of a calling make
-libs=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -f "$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" print-LIB_FILES 2> /dev/null \
-  | sed -n 's/^LIB_FILES: //p' || true)
-[[ -n $libs ]] || { echo "synth: no slow-corner libraries"; exit 1; }
-gz=$work/lib
-mkdir -p "$gz"
-sta_libs=()
-for lib in $libs; do
-  case $lib in
-    *.gz) gunzip -c "$lib" > "$gz/$(basename "${lib%.gz}")"; sta_libs+=("$gz/$(basename "${lib%.gz}")") ;;
-    *) sta_libs+=("$lib") ;;
-  esac
-done
-STA_LIBS="${sta_libs[*]}" STA_NETLIST=$netlist sta -no_init -exit "$root/syn/sta.tcl" \
+# Unpack the libraries of one corner, without the settings of a calling make
+corner_libs() {
+  local list lib out=()
+  list=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" "print-$1_LIB_FILES" 2> /dev/null \
+    | sed -n "s/^$1_LIB_FILES: //p" || true)
+  mkdir -p "$work/lib"
+  for lib in $list; do
+    case $lib in
+      *.gz)
+        gunzip -c "$lib" > "$work/lib/$(basename "${lib%.gz}")"
+        out+=("$work/lib/$(basename "${lib%.gz}")")
+        ;;
+      *) out+=("$lib") ;;
+    esac
+  done
+  echo "${out[*]}"
+}
+wc_libs=$(corner_libs WC)
+bc_libs=$(corner_libs BC)
+[[ -n $wc_libs && -n $bc_libs ]] || { echo "synth: no libraries for the WC or BC corner"; exit 1; }
+
+echo "synth: repairing hold at both corners"
+repaired=$(dirname "$netlist")/1_synth_hold.v
+rm -f "$repaired"
+WC_LIBS=$wc_libs BC_LIBS=$bc_libs HOLD_NETLIST_IN=$netlist HOLD_NETLIST_OUT=$repaired \
+  openroad -exit -no_init "$root/syn/hold.tcl" > "$work/hold.log" 2>&1 \
+  || { tail -30 "$work/hold.log"; echo "synth: hold repair failed"; exit 1; }
+[[ -s $repaired ]] || { echo "synth: no netlist after hold repair"; exit 1; }
+hold_buffers=$(sed -n 's/.*Inserted \([0-9]*\) hold buffers.*/\1/p' "$work/hold.log" | tail -1)
+grep -q "No hold violations found\|Inserted [0-9]* hold buffers" "$work/hold.log" \
+  || { echo "synth: hold repair report unparsed"; exit 1; }
+netlist=$repaired
+
+echo "synth: timing the netlist at the slow and fast corners"
+WC_LIBS=$wc_libs BC_LIBS=$bc_libs STA_NETLIST=$netlist sta -no_init -exit "$root/syn/sta.tcl" \
   > "$work/sta.log" 2>&1 || { tail -30 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
 
 # Summarize cells, area, macros and the worst paths
@@ -42,23 +62,30 @@ area=$(grep -m1 -E "Chip area" "$stat" | awk '{print $NF}')
 macros=$(grep -c "fakeram7_2048x39 " "$netlist" || true)
 small_macros=$(grep -c "fakeram7_128x64 " "$netlist" || true)
 memories=$(grep -cE '\$mem|\$mem_v2' "$stat" || true)
-worst_setup=$(grep -m1 "^worst slack max" "$work/sta.log" | awk '{print $NF}')
-worst_hold=$(grep -m1 "^worst slack min" "$work/sta.log" | awk '{print $NF}')
+slack() {
+  grep -m1 "^worst slack $1 $2 " "$work/sta.log" | awk '{print $NF}'
+}
+setup_wc=$(slack WC max)
+setup_bc=$(slack BC max)
+hold_wc=$(slack WC min)
+hold_bc=$(slack BC min)
 echo "synth: cells $cells, area $area um2, macros $macros fakeram7_2048x39 and $small_macros fakeram7_128x64"
-echo "synth: worst setup slack $worst_setup ps, worst hold slack $worst_hold ps at the slow corner"
-grep -E "^Startpoint|^Endpoint|slack \(" "$work/sta.log" | head -30
+echo "synth: ${hold_buffers:-0} hold buffers inserted"
+echo "synth: worst setup slack $setup_wc ps at WC and $setup_bc ps at BC"
+echo "synth: worst hold slack $hold_wc ps at WC and $hold_bc ps at BC"
+grep -E "^sta: corner|^Startpoint|^Endpoint|slack \(" "$work/sta.log" | head -40
 
 status=0
 [[ -n $cells && -n $area ]] || { echo "synth: cell report unparsed"; status=1; }
-[[ -n $worst_setup && -n $worst_hold ]] || { echo "synth: timing report unparsed"; status=1; }
 [[ $macros -eq 10 ]] || { echo "synth: $macros fakeram7_2048x39 macros, expected 10"; status=1; }
 [[ $small_macros -eq 10 ]] || { echo "synth: $small_macros fakeram7_128x64 macros, expected 10"; status=1; }
 [[ $memories -eq 0 ]] || { echo "synth: unmapped memory in the netlist"; status=1; }
-if [[ -n $worst_setup ]] && awk "BEGIN{exit !($worst_setup < 0)}"; then
-  echo "synth: negative setup slack"; status=1
-fi
-if [[ -n $worst_hold ]] && awk "BEGIN{exit !($worst_hold < 0)}"; then
-  echo "synth: negative hold slack"; status=1
-fi
+for value in "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc"; do
+  if [[ -z $value ]]; then
+    echo "synth: timing report unparsed"; status=1
+  elif awk "BEGIN{exit !($value < 0)}"; then
+    echo "synth: negative slack $value ps"; status=1
+  fi
+done
 [[ $status -eq 0 ]] && echo "synth: PASS" || echo "synth: FAIL"
 exit $status
