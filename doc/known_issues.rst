@@ -3,7 +3,8 @@ Known issues
 
 This is the one list of failing tests, missed targets and features not yet
 built. Each line gives the reason. A test named here runs in ``make test`` and
-is reported as a known failure, which does not fail the run.
+is reported as a known failure, which does not fail the run, only when it
+fails with the message that ``dv/known_failures.txt`` gives for it.
 
 Every feature of the requirements is built. The later work that the
 requirements name (a fourth lead, respiration, atrial fibrillation, motion
