@@ -383,8 +383,8 @@ Top-level tests
 ---------------
 
 Every top-level test of the tables below runs in ``make regress`` at its full
-length, except ``top_filter_settings`` and ``top_events_pacer``, which are
-short and run as they are in ``make test``. The CI tier runs the short tests
+length, except ``top_filter_settings``, ``top_events_pacer`` and
+``top_ring_enable``, which are short and run as they are in ``make test``. The CI tier runs the short tests
 of the first table in their place. Each of them checks the case named in its
 row, compares every message, record and load result with the model like every
 other test, and fails on any verdict later than 256 cycles after its beat's
@@ -514,6 +514,9 @@ targets.
      - ``make regress``
    * - ``top_events_pacer``
      - one pacer event record per pacer mark, with beat events disabled
+     - ``make test``
+   * - ``top_ring_enable``
+     - an event ring of six slots enabled again twice, 100 to 20,000 cycles apart, while the response to its first pacer event record is held 60,000 to 120,000 cycles, then five records of the new enable. At every head move, each slot passed must hold data written after the last enable and answered. ``RING_HEAD`` must end at 5 with nothing dropped and every published record equal to the model
      - ``make test``
    * - ``top_records_random``
      - random classes and RR with a pause, a run and snippet requests

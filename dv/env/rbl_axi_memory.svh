@@ -30,6 +30,7 @@ class rbl_axi_memory;
   int unsigned ar_stall = 0;
   int unsigned r_stall = 0;
   int unsigned b_latency_max = 0;
+  int unsigned b_latency_min = 0;
   int unsigned r_latency_max = 0;
 
   // Error injection by burst number since the last reset
@@ -251,7 +252,8 @@ class rbl_axi_memory;
       if (aw_queue[0].beats == int'(aw_queue[0].ax.len) + 1) begin
         if (!beat.last) fail($sformatf("WLAST missing on beat %0d of burst at 0x%08x", aw_queue[0].beats, aw_queue[0].ax.addr));
         b_queue.push_back(aw_queue.pop_front());
-        b_delay.push_back($urandom_range(b_latency_max));
+        b_delay.push_back(b_latency_min == 0 ? $urandom_range(b_latency_max) :
+                                               $urandom_range(b_latency_max, b_latency_min));
       end else if (beat.last) begin
         fail($sformatf("early WLAST on beat %0d of burst at 0x%08x", aw_queue[0].beats, aw_queue[0].ax.addr));
       end

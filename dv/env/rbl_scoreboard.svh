@@ -74,6 +74,7 @@ class rbl_scoreboard;
     record_checker = new(this, memory, beat.lifting);
     pacer_checker = new(this);
     access = new();
+    access.memory = memory;
   endfunction
 
   // Report one mismatch as a short case
@@ -366,8 +367,8 @@ class rbl_scoreboard;
     take_access_problems();
   endfunction
 
-  function void ring_head_moved(int unsigned ring);
-    access.head_moved(ring, cycle);
+  function void ring_head_moved(int unsigned ring, int unsigned head);
+    access.head_moved(ring, cycle, head);
     take_access_problems();
   endfunction
 

@@ -31,6 +31,22 @@ class rbl_access_model;
   observation_t waiting[NumRings][$];
   longint head_cycle[NumRings];
 
+  // Enables of each ring, with the first write burst that can belong to a record of the current one
+  rbl_axi_memory memory;
+  int unsigned enables[NumRings];
+  longint enable_cycle[NumRings];
+  int unsigned first_burst[NumRings];
+
+  // Head up to which the published slots were checked, and the last burst that wrote each word
+  int unsigned published_head[NumRings];
+  int unsigned slots_checked[NumRings];
+  int unsigned word_burst[bit [29:0]];
+  int unsigned log_scanned;
+
+  // Last accepted CTRL write, for tests that place RUN against a strobe
+  longint run_write_cycle = -1;
+  bit run_written;
+
   // Mismatches for the scoreboard, each a short case
   string problems[$];
 
@@ -58,7 +74,12 @@ class rbl_access_model;
       base[r] = 0;
       size[r] = 0;
       head_cycle[r] = -1;
+      enable_cycle[r] = -1;
+      first_burst[r] = 0;
+      published_head[r] = 0;
     end
+    word_burst.delete();
+    if (memory != null) log_scanned = memory.write_log.size();
     soft_reset_running = 0;
     load_running = 0;
     load_pulse_due = -1;
@@ -98,6 +119,11 @@ class rbl_access_model;
       soft_reset_running = 1;
       soft_reset_from = cycle + 1;
       soft_reset_write_cycle = cycle;
+    end
+
+    if (write && whole && request.paddr == 12'h004 && !response.pslverr) begin
+      run_write_cycle = cycle;
+      run_written = request.pwdata[0];
     end
 
     // Model loads
@@ -188,8 +214,70 @@ class rbl_access_model;
   endfunction
 
   function void enable_write(int unsigned ring, longint cycle, bit value);
-    if (value && !enabled[ring]) settle(ring, $sformatf("ENABLE set in cycle %0d", cycle));
+    if (value && !enabled[ring]) begin
+      settle(ring, $sformatf("ENABLE set in cycle %0d", cycle));
+      start_enable(ring, cycle);
+    end
     enabled[ring] = value;
+  endfunction
+
+  // Head and tail restart at 0. An address already valid in the access phase belongs to a record of
+  // the earlier enable, so the bursts of the new enable start after it.
+  function void start_enable(int unsigned ring, longint cycle);
+    enables[ring]++;
+    enable_cycle[ring] = cycle;
+    published_head[ring] = 0;
+    if (memory != null) first_burst[ring] = memory.write_bursts + (memory.req_prev.aw_valid ? 1 : 0);
+  endfunction
+
+  static function int unsigned ring_words(int unsigned ring);
+    case (ring)
+      0: return BeatRecordWords;
+      1: return EventRecordWords;
+      default: return SnippetRecordWords;
+    endcase
+  endfunction
+
+  // Follow the data beats that the memory has matched to their bursts
+  function void scan_writes();
+    while (log_scanned < memory.write_log.size()) begin
+      rbl_axi_memory::write_beat_t beat = memory.write_log[log_scanned++];
+      if (beat.strb != 4'h0) word_burst[beat.addr[31:2]] = beat.burst;
+    end
+  endfunction
+
+  // Every slot that the head passes holds a record written and answered under the current enable
+  function void check_published(int unsigned ring, longint cycle, int unsigned head);
+    int unsigned slot = published_head[ring];
+    int unsigned steps = 0;
+    published_head[ring] = head;
+    if (memory == null || size[ring] < 2) return;
+    scan_writes();
+    while (slot != head && steps < size[ring]) begin
+      check_slot(ring, slot, cycle);
+      slot = (slot + 1) % size[ring];
+      steps++;
+    end
+  endfunction
+
+  // Responses return in issue order, so every burst below the count of responses taken is answered
+  function void check_slot(int unsigned ring, int unsigned slot, longint cycle);
+    int unsigned words = ring_words(ring);
+    int unsigned answered = memory.write_bursts - memory.writes_open;
+    slots_checked[ring]++;
+    for (int unsigned w = 0; w < words; w++) begin
+      bit [31:0] address = base[ring] + 4 * (words * slot + w);
+      if (!word_burst.exists(address[31:2]) || word_burst[address[31:2]] < first_burst[ring]) begin
+        problem($sformatf("RING_HEAD of ring %0d passed slot %0d in cycle %0d, but word %0d at 0x%08x holds no write of the enable in cycle %0d",
+                          ring, slot, cycle, w, address, enable_cycle[ring]));
+        return;
+      end
+      if (word_burst[address[31:2]] >= answered) begin
+        problem($sformatf("RING_HEAD of ring %0d passed slot %0d in cycle %0d before the response to write burst %0d, which wrote word %0d (%0d responses taken)",
+                          ring, slot, cycle, word_burst[address[31:2]], w, answered));
+        return;
+      end
+    end
   endfunction
 
   // BUSY with ENABLE clear: 0 means every admitted record is published and RING_ERROR is clear
@@ -211,7 +299,8 @@ class rbl_access_model;
   endfunction
 
   // The head moved, so BUSY was 1 in every earlier cycle with ENABLE clear
-  function void head_moved(int unsigned ring, longint cycle);
+  function void head_moved(int unsigned ring, longint cycle, int unsigned head);
+    check_published(ring, cycle, head);
     head_cycle[ring] = cycle;
     foreach (waiting[ring][i])
       if (!waiting[ring][i].busy && waiting[ring][i].cycle < cycle)
@@ -258,6 +347,8 @@ class rbl_access_model;
              idle_reads[0], busy_reads[1], idle_reads[1], busy_reads[2], idle_reads[2]);
     $display("access model: ring base and size writes refused %0d/%0d/%0d, accepted %0d/%0d/%0d", moves_refused[0],
              moves_refused[1], moves_refused[2], moves_accepted[0], moves_accepted[1], moves_accepted[2]);
+    $display("access model: published slots checked on rings 0 to 2: %0d, %0d, %0d, ring enables %0d, %0d, %0d",
+             slots_checked[0], slots_checked[1], slots_checked[2], enables[0], enables[1], enables[2]);
     $display("access model: MODEL_LOAD writes of 1 refused in a soft reset %0d, refused in a load %0d, accepted %0d, %0d load pulses, %0d accesses not predicted",
              loads_refused_in_soft_reset, loads_refused_in_load, loads_accepted, load_pulses, unpredicted);
   endfunction

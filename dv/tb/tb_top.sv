@@ -124,7 +124,7 @@ module tb_top;
       for (int r = 0; r < NumRings; r++)
         if (dut.hw2reg.ring_head[r] != ring_heads_seen[r]) begin
           if (r == 0) scoreboard.check_head(0, dut.hw2reg.ring_head[0]);
-          scoreboard.ring_head_moved(r);
+          scoreboard.ring_head_moved(r, dut.hw2reg.ring_head[r]);
           ring_heads_seen[r] = dut.hw2reg.ring_head[r];
         end
       scoreboard.access_step(dut.reg2hw.model_load, dut.model_accepted || dut.model_rejected);
@@ -272,6 +272,11 @@ module tb_top;
         rbl_test_learn_restart learn_restart;
         learn_restart = new(tb, apb, memory, scoreboard);
         test = learn_restart;
+      end
+      "ring_enable": begin
+        rbl_test_ring_enable ring_enable;
+        ring_enable = new(tb, apb, memory, scoreboard);
+        test = ring_enable;
       end
       "hard_reset", "soft_reset": begin
         rbl_test_resets resets;
