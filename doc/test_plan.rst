@@ -383,8 +383,9 @@ Top-level tests
 ---------------
 
 Every top-level test of the tables below runs in ``make regress`` at its full
-length, except ``top_filter_settings``, ``top_events_pacer`` and
-``top_ring_enable``, which are short and run as they are in ``make test``. The CI tier runs the short tests
+length, except ``top_filter_settings``, ``top_events_pacer``,
+``top_ring_enable`` and ``top_stop_sweep``, which are short and run as they
+are in ``make test``. The CI tier runs the short tests
 of the first table in their place. Each of them checks the case named in its
 row, compares every message, record and load result with the model like every
 other test, and fails on any verdict later than 256 cycles after its beat's
@@ -456,6 +457,9 @@ targets.
      - ``make regress``
    * - ``top_filter_settings``
      - the eight high-pass, notch and low-pass settings, each section bypassed, all three bypassed and an edited coefficient, each committed 40 ticks and compared sample by sample
+     - ``make test``
+   * - ``top_stop_sweep``
+     - ``CTRL.RUN`` cleared so that ``run_i`` falls 0 to 67 cycles after a ``sample_valid_o`` strobe, one stop at each offset, after two ticks of a run (24 ticks for every eighth offset), with ``RUN`` set again after each stop. The strobe is taken 121 cycles before the tick bus strobe, which ``TIME_LO`` read in consecutive cycles confirms. The test fails unless every tick on the tick bus has its timing sample, ``TIME_LO`` equals the ticks counted after every stop and the detector's timing assertion holds
      - ``make test``
    * - ``top_pacer_corners``
      - pacer spikes before, on and after R waves and in the refractory period

@@ -118,19 +118,17 @@ class rbl_signal_model;
   endfunction
 
   // Register setters
-  function void set_run(bit value);
+  function void set_run(bit value, bit ran_last_cycle = 1'b0);
     pending_t kept[$];
 
-    // Drop passes that have not reached the decimator strobe, and timing passes under way
+    // Drop passes that have not reached the decimator strobe. A strobe due in the first cycle of the stop
+    // still appears, and a tick whose strobe appeared finishes its timing sample.
     if (!value) begin
       decimator.clear();
       pacer.start_run();
       excision.reset();
       foreach (pending[i])
-        if (pending[i].conditioned_done) begin
-          pending[i].timing_wait = 0;
-          kept.push_back(pending[i]);
-        end
+        if (pending[i].conditioned_done || (ran_last_cycle && pending[i].wait_bits == 1)) kept.push_back(pending[i]);
       pending = kept;
     end
     run = value;

@@ -87,6 +87,7 @@ module tb_top;
 
   // Probe monitors, in dependency order within a cycle
   logic mod_clk_seen = 0;
+  logic run_seen = 0;
   logic rsync_seen = 0;
   logic in_reset = 1;
   logic drain_seen = 0;
@@ -113,6 +114,7 @@ module tb_top;
       in_reset = 1;
       reset_low_cycles = 0;
       mod_clk_seen = 0;
+      run_seen = 0;
       ring_heads_seen = '0;
       drain_seen = 0;
     end else begin
@@ -149,13 +151,14 @@ module tb_top;
       // Captured modulator bits
       if (mod_clk_seen === 1'b1 && tb.mod_clk === 1'b0) begin
         if (dut.mod_bit_valid !== 1'b1) scoreboard.fail("capture", "no mod_bit_valid_o in the first low cycle of mod_clk_o");
-        if (scoreboard.signal.run != dut.reg2hw.run) scoreboard.signal.set_run(dut.reg2hw.run);
+        if (scoreboard.signal.run != dut.reg2hw.run) scoreboard.signal.set_run(dut.reg2hw.run, run_seen);
         // The decimator and the signal quality unit drop a bit captured in the cycle of a clear
         if (!dut.reg2hw.clear) scoreboard.signal.push_bits(tb.mod_data, tb.lead_off);
       end else if (dut.mod_bit_valid === 1'b1) begin
         scoreboard.fail("capture", "mod_bit_valid_o outside the first low cycle of mod_clk_o");
       end
       mod_clk_seen = tb.mod_clk;
+      run_seen = dut.reg2hw.run;
 
       // Signal path
       if (dut.u_cond_engine.out_valid_o) scoreboard.check_cond(dut.u_cond_engine.out_o);
@@ -277,6 +280,11 @@ module tb_top;
         rbl_test_ring_enable ring_enable;
         ring_enable = new(tb, apb, memory, scoreboard);
         test = ring_enable;
+      end
+      "stop_sweep": begin
+        rbl_test_stop stop;
+        stop = new(tb, apb, memory, scoreboard);
+        test = stop;
       end
       "hard_reset", "soft_reset": begin
         rbl_test_resets resets;
