@@ -84,6 +84,7 @@ class rbl_qrs_model;
   bit learning_active;
   int unsigned learning_count;
   longint unsigned learning_max;
+  bit unjoined;
   longint unsigned signal_level;
   longint unsigned noise_level;
   tick_t eligible_start;
@@ -172,6 +173,7 @@ class rbl_qrs_model;
     learning_active = 1'b1;
     learning_count = 0;
     learning_max = 0;
+    unjoined = 1'b0;
     signal_level = 0;
     noise_level = 0;
     eligible_start = '0;
@@ -540,10 +542,13 @@ class rbl_qrs_model;
     delay_line.push_back(delayed);
     while (delay_line.size() > DelayLineTicks) void'(delay_line.pop_front());
 
+    if (!learning && level_limit == 0) $error("qrs model: level threshold zero at tick %0d, past learning", n);
+
     // Learning
     if (learning) begin
       // Leave out the first ticks, where the filters still ring from their zero start
       if (settled_learning && smoothed_now > learning_max) learning_max = smoothed_now;
+      if (settled_learning && joined_mask == '0) unjoined = 1'b1;
 
       // Compare with the length of this tick, so a length at or below the count ends learning now
       if (learning_count + 1 >= learn_ticks_value()) learning_active = 1'b0;
@@ -559,8 +564,12 @@ class rbl_qrs_model;
         stage = 1'b0;
         eligible_start = n + 1;
         set_watermark(n, n - TimingDelayTicks);
+
+        // Learn again when no level came from a lead in use
+        restart = (learning_max < ThresholdFloor) || unjoined;
       end
       finish_tick(n, smoothed_now, energy_blank, timing_blank, 1'b1);
+      if (restart) restart_learning();
       return;
     end
 
@@ -649,9 +658,6 @@ class rbl_qrs_model;
         reset_extremes();
         if (signal_level > noise_level)
           next_signal = noise_level + ((signal_level - noise_level) >> 1);
-
-        // Learn again when the levels are zero, so they are not left at the floor
-        restart = (level_limit == 0);
       end
     end
 
@@ -670,15 +676,16 @@ class rbl_qrs_model;
           polarity_score[lead] = polarity_score[lead] - (polarity_score[lead] >>> 3) + (high_extreme[lead] - low_extreme[lead]);
     if (reported) reset_extremes();
     finish_tick(n, smoothed_now, energy_blank, timing_blank, 1'b0);
-    if (restart) restart_learning();
   endfunction
 
-  // Learning restart after the pause expiry, the last step of its tick: the detection state returns
-  // to its reset value, the signal path, history and outputs stay
+  // Learning restart at a learning end that does not count, the last step of its tick: the detection
+  // state returns to its reset value, while the anchor, E, watermark, signal path, history and
+  // outputs keep the values of the learning end
   function void restart_learning();
     learning_active = 1'b1;
     learning_count = 0;
     learning_max = 0;
+    unjoined = 1'b0;
     signal_level = 0;
     noise_level = 0;
     armed = 1'b0;

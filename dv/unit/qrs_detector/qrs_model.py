@@ -68,6 +68,7 @@ class Detector:
         self.lates = []
         self.joined_mask = 0
         self.late_seen = 0
+        self.errors = []
         self.reset(None)
 
     def reset(self, tick):
@@ -94,6 +95,7 @@ class Detector:
         self.learn_count = 0
         self.learning = True
         self.smooth_max = 0
+        self.unjoined = False
         self.smooth_previous = 0
         self.smooth_older = 0
         self.blank_previous = False
@@ -291,11 +293,15 @@ class Detector:
         decided = False
         real_time = False
         restart = False
+        if not was_learning and self.level_threshold() == 0:
+            self.errors.append(f"level threshold zero at tick {n}, past learning")
 
         if self.learning:
             # Skip the filter start-up transient
             if self.learn_count >= LEARN_SETTLE_TICKS:
                 self.smooth_max = max(self.smooth_max, s)
+                if not any(self.joined):
+                    self.unjoined = True
             last = self.learn_count >= self.learn_length(n) - 1
             self.learn_count += 1
             if last:
@@ -309,6 +315,9 @@ class Detector:
                 self.score = [self.high[k] - self.low[k] for k in range(LEADS)]
                 self.high = [0] * LEADS
                 self.low = [0] * LEADS
+
+                # Learn again when no level came from a lead in use
+                restart = self.smooth_max < THRESHOLD_FLOOR or self.unjoined
         else:
             # Noise peak and candidate
             sp = self.smooth_previous
@@ -382,7 +391,6 @@ class Detector:
                     self.low = [0] * LEADS
                     if self.spk > self.npk:
                         spk_next = self.npk + ((self.spk - self.npk) >> 1)
-                    restart = self.level_threshold() == 0
 
         # Report
         if report is not None:
@@ -431,7 +439,8 @@ class Detector:
         self.blank_previous = energy_blank
         self.timing_blank_previous = timing_blank
 
-        # Restart learning from the detection state of a reset, as the last step of the tick
+        # Restart learning from the detection state of a reset, as the last step of the tick. The
+        # anchor, E and watermark keep the values of the learning end.
         if restart:
             self.restart_learning()
 
@@ -439,6 +448,7 @@ class Detector:
         self.learning = True
         self.learn_count = 0
         self.smooth_max = 0
+        self.unjoined = False
         self.spk = 0
         self.npk = 0
         self.armed = False
@@ -590,6 +600,11 @@ def main():
     print(f"qrs_model: {len(model.fiducials)} fiducials, "
           f"{model.search_back_count} search-back, {model.drop_count} dropped, "
           f"{model.late_count} late, {len(model.joins)} joined changes")
+    for message in model.errors[:10]:
+        print(f"qrs_model: {message}")
+    if model.errors:
+        print(f"qrs_model: {len(model.errors)} ticks break the model's own rules")
+        return 1
     if not args.check:
         return 0
     errors = sum(compare(args.folder, name)
