@@ -173,6 +173,9 @@ module tb_qrs_detector;
   int expect_learning;
   int expect_settling;
   int score_from;
+  int near_apex;
+  longint detect_after;
+  int expect_fiducials;
 
   function automatic int clamp(int value, int low, int high);
     return (value < low) ? low : (value > high) ? high : value;
@@ -1140,6 +1143,80 @@ module tb_qrs_detector;
     end
   endtask
 
+  // Ticks from a fiducial to the nearest input apex, as a real number
+  function automatic real apex_distance(longint tick);
+    real best;
+    best = 1.0e9;
+    foreach (beats[b]) begin
+      real distance;
+      distance = real'(tick) - real'(beats[b].source) / real'(CyclesPerTick);
+      if (distance < 0) distance = -distance;
+      if (distance < best) best = distance;
+    end
+    return best;
+  endfunction
+
+  // Fiducials and R-sync pulses only at R waves, and every beat after a given tick detected. These
+  // checks use the record's input apexes alone, not the model.
+  task automatic check_apexes();
+    longint finish;
+
+    if (expect_fiducials >= 0 && fiducials.size() != expect_fiducials) begin
+      fail($sformatf("%0d fiducials, expected %0d", fiducials.size(), expect_fiducials));
+    end
+    if (near_apex < 0) return;
+    $display("tb: checking fiducials and R-sync rises within %0d ticks of an input apex", near_apex);
+    foreach (fiducials[f]) begin
+      real distance;
+      distance = apex_distance(fiducials[f].tick);
+      $display("tb: fiducial %0d reported at %0d, %.2f ticks from the nearest input apex",
+               fiducials[f].tick, fiducials[f].label, distance);
+      if (distance > real'(near_apex)) begin
+        fail($sformatf("fiducial %0d lies %.2f ticks from the nearest input apex", fiducials[f].tick,
+                       distance));
+      end
+    end
+
+    // A rise event at tick Ft + D - 1 lands in the output cycle of that tick or the next one
+    foreach (rise_cycle[r]) begin
+      longint rise_tick;
+      real distance;
+      rise_tick = -1;
+      foreach (strobe_cycle[index]) begin
+        if (strobe_cycle[index] + OutputLatency <= rise_cycle[r]) rise_tick = index;
+      end
+      distance = apex_distance(rise_tick - longint'(TimingDelay[mains_at(rise_tick)]) -
+                               longint'(delay_at(rise_tick)) + 1);
+      $display("tb: R-sync rise at cycle %0d in tick %0d", rise_cycle[r], rise_tick);
+      if (distance > real'(near_apex + 1)) begin
+        fail($sformatf("R-sync rise in tick %0d lies %.2f ticks from the pulse of every input apex",
+                       rise_tick, distance));
+      end
+    end
+
+    // Every beat after the given tick, and decided before the record ends, has a fiducial
+    finish = stim_index[stim_index.size()-1];
+    foreach (beats[b]) begin
+      real apex;
+      bit found;
+      apex = real'(beats[b].source) / real'(CyclesPerTick);
+      if (detect_after < 0 || beats[b].tick <= detect_after
+          || beats[b].tick + longint'(RsyncDelayMax + TimingDelay[0] + 8) >= finish) begin
+        continue;
+      end
+      found = 1'b0;
+      foreach (fiducials[f]) begin
+        real distance;
+        distance = real'(fiducials[f].tick) - apex;
+        if (distance < 0) distance = -distance;
+        if (distance <= real'(near_apex)) found = 1'b1;
+      end
+      if (!found) begin
+        fail($sformatf("no fiducial within %0d ticks of the input apex at %.2f", near_apex, apex));
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
     drop_pulses = 0;
@@ -1176,6 +1253,9 @@ module tb_qrs_detector;
     if (!$value$plusargs("expect_learning=%d", expect_learning)) expect_learning = -1;
     if (!$value$plusargs("expect_settling=%d", expect_settling)) expect_settling = -1;
     if (!$value$plusargs("score_from=%d", score_from)) score_from = 0;
+    if (!$value$plusargs("near_apex=%d", near_apex)) near_apex = -1;
+    if (!$value$plusargs("detect_after=%d", detect_after)) detect_after = -1;
+    if (!$value$plusargs("expect_fiducials=%d", expect_fiducials)) expect_fiducials = -1;
     read_learn_options();
     if (!$value$plusargs("join_quiet=%d", join_quiet_setting)) join_quiet_setting = 64;
     if (!$value$plusargs("join_quiet_after=%d", join_quiet_after)) join_quiet_after = join_quiet_setting;
@@ -1236,6 +1316,7 @@ module tb_qrs_detector;
     check_rules();
     check_joins();
     score();
+    check_apexes();
 
     if (errors == 0) begin
       $display("TEST PASSED");
