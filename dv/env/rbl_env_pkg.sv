@@ -56,4 +56,5 @@ package rbl_env_pkg;
   `include "rbl_test_closure.svh"
   `include "rbl_test_learn.svh"
   `include "rbl_test_learn_restart.svh"
+  `include "rbl_test_learn_attach.svh"
 endpackage

@@ -273,6 +273,11 @@ module tb_top;
         learn_restart = new(tb, apb, memory, scoreboard);
         test = learn_restart;
       end
+      "learn_attach": begin
+        rbl_test_learn_attach learn_attach;
+        learn_attach = new(tb, apb, memory, scoreboard);
+        test = learn_attach;
+      end
       "hard_reset", "soft_reset": begin
         rbl_test_resets resets;
         resets = new(tb, apb, memory, scoreboard, name == "soft_reset");
