@@ -1247,6 +1247,22 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
        has its R wave 21 ticks before the period ends
      - no fiducial and no R-sync pulse for the complex under way at the
        end, the beats after it detected in real time, as the model gives
+   * - ``qrs_learn_attach``
+     - every lead out of use from the first tick to tick 749, learning
+       length 674 and pause length 400, beats every 250 ms with R waves at
+       ticks 1,262 to 2,012
+     - learning ends at ticks 673 and 1,347, every fiducial within 3 ticks
+       of an input apex and every R-sync rise within 4 ticks of the rise
+       that an input apex gives under the R-sync rules, every beat after
+       tick 1,347 detected
+   * - ``qrs_learn_attach_flat``
+     - every lead in use but flat through learning after the filters ring,
+       beats every 250 ms from tick 1,850
+     - learning ends at ticks 673, 1,347 and 2,021, fiducials and rises as
+       above, every beat after tick 2,021 detected
+   * - ``qrs_learn_attach_off``
+     - every lead out of use for the whole record
+     - learning ends every 674 ticks, no fiducial and no pause expiry
    * - ``qrs_blank``
      - windows over the R wave of seven beats, arriving before them
      - those beats paced, no other beat

@@ -451,6 +451,9 @@ targets.
    * - ``top_learn_restart``
      - every lead off through a first learning period of 674 ticks, a pause expiry at the smallest ``PAUSE`` that restarts learning, and a complex under way when the restarted period ends, which gets no fiducial, verdict or R-sync pulse, while the two beats after it get one each
      - ``make test``
+   * - ``top_learn_attach_short``
+     - every lead-off comparator set from reset and released at tick 750, with ``LEARN_TICKS`` 674, ``PAUSE`` 400 and ``LEAD_OFF_DEBOUNCE`` 1, then beats every 250 ms with R waves at ticks 1,262 to 2,012. Every fiducial and beat record lies within 3 ticks of an R wave, and every R-sync rise within 3 ticks of its R wave plus the fixed latency of the QRS detector page. No pulse rises before the counted learning ends at tick 1,347, and each later beat gets one fiducial and one pulse
+     - ``make test``
    * - ``top_rsync_30``, ``top_rsync_60``, ``top_rsync_120``, ``top_rsync_240``
      - R-sync latency and jitter from the modulator input at 30 to 240 bpm (known failures on the jitter across complex shapes)
      - ``make regress``
@@ -569,8 +572,8 @@ lists behind a changed unit or model whenever that unit or model changes.
      - ``qrs_smoke``, ``qrs_stats_mixed_short``, ``qrs_stats_fast_short``, ``qrs_stats_slow_short``, ``qrs_stats_diagnostic_short``, ``qrs_stats_noisy_short``, ``qrs_stats_dense_short``, ``qrs_broad_premature``, ``qrs_broad_240bpm``, ``qrs_apex_narrow_30bpm``, ``qrs_apex_narrow_60bpm``, ``qrs_apex_narrow_120bpm``, ``qrs_apex_narrow_240bpm``, ``qrs_apex_wide_30bpm``, ``qrs_apex_wide_60bpm``, ``qrs_apex_wide_120bpm``, ``qrs_apex_wide_240bpm``, ``qrs_pause_inside``, ``qrs_pause_inside_weak``, ``qrs_missed_short_pause``, ``qrs_true_pause``, ``qrs_slow_search_back``, ``qrs_cold_30bpm``, ``qrs_rr240``, ``qrs_lead_off``, ``qrs_lead_enable``, ``qrs_lead_return``, ``qrs_blank``, ``qrs_pacer_spikes``, ``qrs_stats_paced_short``, ``qrs_clear``, ``qrs_reset``, ``qrs_learn_flat``, ``qrs_settings_low``, ``qrs_settings_high``, ``qrs_settings_change``, ``qrs_spacing``, ``qrs_clean_30bpm``, ``qrs_apex_narrow_low_noise``, ``qrs_apex_min_delay``, ``qrs_mains_change``, ``qrs_learn_restart``, ``qrs_learn_restart_armed``, ``qrs_blank_late``, ``qrs_blank_refractory``, ``qrs_blank_on_r``, ``qrs_polarity_mode``, ``qrs_learn_quiet_30bpm``, ``qrs_pacer_diastole``, ``qrs_pacer_large_diastole``, ``qrs_pacer_tail_on_t``, ``qrs_energy_spread``, ``qrs_pacer_short_diastole``, ``qrs_pacer_tail_diastole``, ``qrs_pacer_on_t_wave``, ``qrs_pacer_wide_large``, ``qrs_pacer_no_capture``, ``qrs_pacer_weak_paced``, ``qrs_pacer_learning``, ``qrs_pacer_dual_chamber``, ``qrs_pacer_clear``, ``qrs_pacer_lead_off``, ``qrs_pacer_full_scale_diastole``, ``qrs_pacer_full_scale_60hz``, ``qrs_pacer_full_scale_tail``, ``qrs_pacer_negative_tail``, ``qrs_join_quiet``, ``qrs_join_quiet_off``, ``qrs_join_learning``, ``qrs_join_blank``, ``qrs_join_open``, ``qrs_join_timeout``, ``qrs_join_240bpm``, ``qrs_join_two_leads``, ``qrs_join_all_noisy``, ``qrs_late_count``
      - ``qrs_stats_mixed``, ``qrs_stats_fast``, ``qrs_stats_slow``, ``qrs_stats_diagnostic``, ``qrs_stats_noisy``, ``qrs_stats_dense``, ``qrs_stats_paced``, ``qrs_apex_mix_30bpm``, ``qrs_apex_mix_60bpm``, ``qrs_apex_mix_120bpm``, ``qrs_apex_mix_240bpm``, ``qrs_pacer_mixed``
    * - QRS detector learning
-     - the learning length, writes during learning, the clamp
-     - ``qrs_learn_default``, ``qrs_learn_short``, ``qrs_learn_longest``, ``qrs_learn_no_complex``, ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``qrs_learn_write_restart``, ``qrs_learn_clamp``, ``qrs_learn_clamp_edge``, ``qrs_learn_clamp_write``
+     - the learning length, writes during learning, the clamp, and the restart of a learning period that has no joined lead or no level
+     - ``qrs_learn_default``, ``qrs_learn_short``, ``qrs_learn_longest``, ``qrs_learn_no_complex``, ``qrs_learn_write_below``, ``qrs_learn_write_equal``, ``qrs_learn_write_above``, ``qrs_learn_write_restart``, ``qrs_learn_clamp``, ``qrs_learn_clamp_edge``, ``qrs_learn_clamp_write``, ``qrs_learn_attach``, ``qrs_learn_attach_flat``, ``qrs_learn_attach_off``
      - none
    * - Signal model and signal path
      - the signal path model against the unit models, and the RTL signal path against it
