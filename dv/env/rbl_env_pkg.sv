@@ -58,4 +58,5 @@ package rbl_env_pkg;
   `include "rbl_test_learn_restart.svh"
   `include "rbl_test_ring_enable.svh"
   `include "rbl_test_stop.svh"
+  `include "rbl_test_learn_attach.svh"
 endpackage
