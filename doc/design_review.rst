@@ -388,7 +388,7 @@ not exist yet says so, and the known-issues page lists it.
      - Every lead leaves use for longer than the pause length, so a pause expiry with zero levels restarts learning. The armed bit, set on the quiet ticks before the expiry, is kept. When a complex is under way as the restarted period ends, its smoothed energy is already above the threshold on the first tick past learning, and a detection opens at once with its candidate on the downslope and an R-sync pulse. After a reset this cannot happen, because the bit starts clear.
      - medium
      - A learning restart is the last step of its tick and returns the detection state to its reset value: armed bit clear, no open detection, candidate or fallback, levels zero, block entries empty, extremes zero and no search-back candidate. The signal path, the RR history, the anchor, the watermark, the joined leads and the counters are kept, and no fit or R-sync event can be pending. The QRS detector page lists each register.
-     - ``qrs_learn_restart_armed`` (unit, ``make test``), ``top_learn_restart`` (top level, a pause past the timeout restarts learning with a complex in progress when it ends, ``make test``)
+     - ``qrs_learn_restart_armed`` (unit, ``make test``), ``top_learn_restart`` (top level, a restarted learning period that ends with a complex in progress, ``make test``)
    * - 71
      - ``PACER_WIDTH`` is read in every sample, also while a mark is open. A 1 + 1 ms biphasic pulse hits at its phase change, about 16 samples after its onset, and a write that lowers the longest width from 36 to 10 in the next samples makes the mark final two samples after the hit, before the second phase ends, so the span sent to the excision leaves out the trailing edge. A write of ``PACER_SLOPE`` or ``PACER_BLANK`` in the same span changes the other leads' hits in the gather or the window.
      - low

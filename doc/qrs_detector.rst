@@ -1274,13 +1274,15 @@ You run the tests with ``bash scripts/run_tests.sh dv/lists/qrs_detector.txt``.
      - all later beats detected
    * - ``qrs_learn_restart``
      - every lead out of use for 6 s, longer than the pause length
-     - a pause expiry with zero levels restarts learning, two learning
-       periods end, all beats after the second detected
+     - every period without a joined lead restarts learning at its end,
+       four learning periods end and no pause expires, all beats after the
+       fourth detected
    * - ``qrs_learn_restart_armed``
      - every lead out of use for 1.1 s, learning length 674 and pause
-       length 400, so learning restarts at tick 2098. One complex lies in
-       the settled part of the restarted period and the next, 235 ms later,
-       has its R wave 21 ticks before the period ends
+       length 400, so the periods that end at ticks 1,673 and 2,347 restart
+       learning. One complex lies in the settled part of the period that
+       ends at tick 3,021 and the next, 235 ms later, has its R wave 21
+       ticks before that end
      - no fiducial and no R-sync pulse for the complex under way at the
        end, the beats after it detected in real time, as the model gives
    * - ``qrs_learn_attach``

@@ -454,7 +454,7 @@ targets.
      - a short ``LEARN_TICKS`` over a known beat, and a write during learning, with the first verdict as the model gives it
      - ``make regress``
    * - ``top_learn_restart``
-     - every lead off through a first learning period of 674 ticks, a pause expiry at the smallest ``PAUSE`` that restarts learning, and a complex under way when the restarted period ends, which gets no fiducial, verdict or R-sync pulse, while the two beats after it get one each
+     - every lead off through a first learning period of 674 ticks and back after the settled part of the second has begun, so both restart at their ends, and a complex under way when the third period ends, which gets no fiducial, verdict or R-sync pulse, while the two beats after it get one each
      - ``make test``
    * - ``top_learn_attach_short``
      - every lead-off comparator set from reset and released at tick 750, with ``LEARN_TICKS`` 674, ``PAUSE`` 400 and ``LEAD_OFF_DEBOUNCE`` 1, then beats every 250 ms with R waves at ticks 1,262 to 2,012. Every fiducial and beat record lies within 3 ticks of an R wave, and every R-sync rise within 3 ticks of its R wave plus the fixed latency of the QRS detector page. No pulse rises before the counted learning ends at tick 1,347, and each later beat gets one fiducial and one pulse

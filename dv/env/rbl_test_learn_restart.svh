@@ -43,14 +43,13 @@ class rbl_test_learn_restart extends rbl_test_base;
     return run_start_s + (tick - rbl_signal_model::decimator_delay_ticks()) / 1000.0;
   endfunction
 
-  // The first period learns nothing because every lead is off, its levels stay zero, and the pause
-  // expiry after it restarts learning. The leads join during the restarted period, one complex lies in
-  // its settled part and the next is under way when it ends.
+  // The first period learns nothing because every lead is off, and the second restarts at its end
+  // because the leads join after its settled part has begun. One complex lies in the settled part of
+  // the third period and the next is under way when it ends.
   function void place_beats();
-    longint expiry = longint'(learn_length()) - 1 + PauseMin + ConfirmTicks;
     real straddle_s;
 
-    restart_end = expiry + learn_length();
+    restart_end = 3 * longint'(learn_length()) - 1;
     straddle_s = time_of_tick(real'(restart_end - StraddleLead));
     apexes.push_back(straddle_s - LearnedRr);
     apexes.push_back(straddle_s);
@@ -58,8 +57,8 @@ class rbl_test_learn_restart extends rbl_test_base;
     foreach (apexes[i]) kinds.push_back(rbl_ecg_source::BeatNormal);
     script_beats(apexes, kinds);
     for (int lead = 0; lead < NumLeads; lead++) ecg.add_comparator_glitch(lead, 0.0, time_of_tick(ReturnTick));
-    $display("test %s: learning restarts at tick %0d and ends at tick %0d, leads back at %.4f s", name, expiry + 1,
-             restart_end, time_of_tick(ReturnTick));
+    $display("test %s: learning restarts at ticks %0d and %0d and ends at tick %0d, leads back at %.4f s", name,
+             learn_length(), 2 * learn_length(), restart_end, time_of_tick(ReturnTick));
     foreach (apexes[i]) $display("test %s: R wave at %.4f s, tick %.1f", name, apexes[i],
                                  (apexes[i] - run_start_s) * 1000.0 + rbl_signal_model::decimator_delay_ticks());
     seconds = apexes[$] + 0.070 - ecg_time();
@@ -108,11 +107,13 @@ class rbl_test_learn_restart extends rbl_test_base;
     bit passed = 1;
     longint first_end = learning_end(0);
     longint second_end = learning_end(1);
+    longint third_end = learning_end(2);
 
-    // Both learning periods end where the pause rule puts them
-    $display("test %s: model learning ends at ticks %0d and %0d, %0d and %0d expected", name, first_end, second_end,
-             learn_length() - 1, restart_end);
-    if (first_end != longint'(learn_length()) - 1 || second_end != restart_end) passed = 0;
+    // Every learning period ends where the restart rule puts them
+    $display("test %s: model learning ends at ticks %0d, %0d and %0d, %0d, %0d and %0d expected", name, first_end,
+             second_end, third_end, learn_length() - 1, 2 * learn_length() - 1, restart_end);
+    if (first_end != longint'(learn_length()) - 1 || second_end != 2 * longint'(learn_length()) - 1 ||
+        third_end != restart_end) passed = 0;
 
     // Nothing for the complex under way at the end, one fiducial and one pulse for each later beat
     $display("test %s: %0d fiducials and %0d R-sync pulses for the complex at the end of learning", name,
