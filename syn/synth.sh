@@ -73,7 +73,7 @@ echo "synth: cells $cells, area $area um2, macros $macros fakeram7_2048x39 and $
 echo "synth: ${hold_buffers:-0} hold buffers inserted"
 echo "synth: worst setup slack $setup_wc ps at WC and $setup_bc ps at BC"
 echo "synth: worst hold slack $hold_wc ps at WC and $hold_bc ps at BC"
-grep -E "^sta: corner|^Startpoint|^Endpoint|slack \(" "$work/sta.log" | head -40
+grep -E "^sta: corner|^Startpoint|^Endpoint|slack \(" "$work/sta.log" | sed -n '1,40p'
 
 status=0
 [[ -n $cells && -n $area ]] || { echo "synth: cell report unparsed"; status=1; }

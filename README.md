@@ -250,7 +250,7 @@ instantiate them. The cell counts below come from the synthesis step of
 | | `rbl_qrs_span` | 2,184 |
 | | `rbl_qrs_search` | 2,939 |
 | | `rbl_qrs_fit` | 8,531 |
-| | `rbl_qrs_decision` | 11,445 |
+| | `rbl_qrs_decision` | 11,622 |
 | | `rbl_qrs_timing` | 12,845 |
 | | `rbl_qrs_front` | 13,018 |
 
@@ -258,7 +258,7 @@ Note that logic of the detector outside its children is not laid out, and a
 path through it is timed only by `make synth`. This is only the lead selection
 (three AND gates), because the tick capture, the signal and noise levels, the
 thresholds and the detection state are in `rbl_qrs_decision`. The children
-together take 53,145 cells, more than the 43,647 that the detector took
+together take 53,322 cells, more than the 43,647 that the detector took
 synthesized whole on earlier RTL, because synthesis of a child alone cannot share logic across its ports.
 
 The decimator is laid out whole, with its excision unit. Its FIR engine places
@@ -276,14 +276,14 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_snippet_reader` | 2,780 | 447 | 47.8 / 48.1 ns | 69.1 / 20.2 ps | 905 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_snippet_reader` |
 | `rbl_regs` | 4,699 | 890 | 47.3 / 47.8 ns | 61.5 / 18.5 ps | 2,104 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_regs` |
 | `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 237 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_rhythm` |
-| `rbl_signal_quality` | 10,207 | 1,384 | 83.5 / 84.3 ns | 61.9 / 18.5 ps | 775 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_signal_quality` |
+| `rbl_signal_quality` | 10,255 | 1,396 | 83.5 / 84.3 ns | 71.9 / 16.8 ps | 718 | routed, 0 DRC | 5284330 | `make pnr UNIT=rbl_signal_quality` |
 | `rbl_record_writer` | 23,332 | 3,844 | 46.8 / 47.7 ns | 55.3 / 13.0 ps | 7,139 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_record_writer` |
 | `rbl_cond_engine` | 23,721 | 3,463 | 47.7 / 48.0 ns | 76.7 / 20.4 ps | 329 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_cond_engine` |
 | `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_output` |
 | `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_span` |
 | `rbl_qrs_search` (QRS detector) | 2,939 | 425 | 47.4 / 47.9 ns | 74.7 / 20.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_search` |
 | `rbl_qrs_fit` (QRS detector) | 8,531 | 950 | 83.6 / 84.3 ns | 84.6 / 19.3 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_fit` |
-| `rbl_qrs_decision` (QRS detector) | 11,445 | 1,376 | 45.7 / 47.1 ns | 72.0 / 21.2 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_decision` |
+| `rbl_qrs_decision` (QRS detector) | 11,622 | 1,391 | 45.7 / 47.1 ns | 73.7 / 19.0 ps | 1,080 | routed, 0 DRC | 70f67c2 | `make pnr UNIT=rbl_qrs_decision` |
 | `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_front` |
 | `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_timing` |
 | `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
