@@ -517,6 +517,6 @@ with seeds 2 to 7. Each takes under 1.5 s of CPU time.
 
 In every snippet test, no beat or event record waited for more than one
 snippet burst (thousands of records watched per test). A generic Yosys
-synthesis gives 13,327 cells and 3,582 flops for the writer, of which 1,024
+synthesis gives 13,782 cells and 3,599 flops for the writer, of which 1,024
 flops hold the snippet FIFO, and 1,545 cells and 280 flops for the snippet
 reader.

@@ -130,13 +130,20 @@ make lint elab test coverage formal mutants
   a time. It prints the build and test CPU seconds of every row, and the test
   plan lists them.
 - `make synth` (outside CI) synthesizes the whole design with the OpenROAD
-  flow's synthesis step for ASAP7 and times the netlist with OpenSTA at the
-  slow corner. `rbl_ram_sp` places the lifting histories and the node RAMs on
+  flow's synthesis step for ASAP7, repairs hold on the netlist at the slow
+  (WC) and fast (BC) corners with OpenROAD (`syn/hold.tcl`) and times the
+  repaired netlist with OpenSTA at both corners. Nothing is placed at this
+  point, so the clock is ideal, wires count as zero, and the repair only
+  delays the paths that the port minimum delays and the 50 ps hold
+  uncertainty leave short (an input that reaches a flop or a RAM pin through
+  one gate or none, for example). The ports are timed like those of a unit
+  (see Layout), against the clock edge instead of a reference flop.
+  `rbl_ram_sp` places the lifting histories and the node RAMs on
   10 `fakeram7_2048x39` macros, and the FIR histories, the excision delay
   lines and the 64 node words past 2,048 in each lane on 10 `fakeram7_128x64`
-  macros. It fails on negative
-  slack, a missing or unparsed report, another count of either macro, or an
-  unmapped memory.
+  macros. It fails on negative setup or hold slack at either corner, a
+  missing or unparsed report, another count of either macro, or an unmapped
+  memory.
 
 To run part of the tests, pass list files to the runner, which builds the
 testbenches they name and prints a result per test, for example
@@ -160,8 +167,9 @@ Every figure below was measured by `make test` in the test named, except where t
 | Decimator delay | 9 ms for the CIC and FIR stages | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured), plus exactly 4.0 ms (32,768 cycles) in the excision delay line | |
 | Timing branch delay | | 10 ticks at 50 and 60 Hz, every mains harmonic below -107 dB | `decimator_timing_impulse`, `decimator_timing_mains50`, `decimator_timing_mains60` |
 | Largest level-5 lifting detail (19-bit field) | below 2^18 | 92,399 | `lifting_full_scale` |
-| Cells and area after synthesis for ASAP7 | | 302,783 cells, 75,601 um2 with 10 `fakeram7_2048x39` and 10 `fakeram7_128x64` macros, on RTL 1fda4ef | `make synth` |
-| Worst setup slack at the slow corner, 8.192 MHz | 0 or more | 9.4 ns, on RTL 1fda4ef. The ten worst paths all start at the reset synchronizer, whose output net has no buffer before placement, and the report lists no other path. Hold slack 0.0 ps. On RTL 384dbe8 the worst data path had 47.6 ns | `make synth` |
+| Cells and area after synthesis for ASAP7 | | 304,079 cells, 75,707 um2 with 10 `fakeram7_2048x39` and 10 `fakeram7_128x64` macros, and 5,951 hold buffers (0.8 % of the area) after the hold repair, on RTL a7c2601 | `make synth` |
+| Worst setup slack at 8.192 MHz | 0 or more | 9.2 ns at WC and 73.7 ns at BC, on RTL a7c2601. The worst paths all start at the reset synchronizer, whose output net has no buffer before placement | `make synth` |
+| Worst hold slack, ports at 30 ps minimum input and -10 ps minimum output delay | 0 or more | 22.6 ps at WC and 6.2 ps at BC after the hold repair, on RTL a7c2601. Before the repair the worst was -70.0 ps at WC (an AXI read data input straight into a RAM macro) with 6,318 endpoints short at one corner or the other | `make synth` |
 | Top-level simulation speed | | 130 CPU seconds per simulated second with coverage counting and 149 without, against 151 and 168 for a run alongside it of the testbench without link-time optimisation and with waiting pin drivers. Measured on `top_smoke` (4.44 s simulated) by the `make test` runner, three simulations at a time on an 8-core machine loaded by other jobs, so an idle core needs fewer CPU seconds | `top_smoke` |
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make mutants` time | | 622 CPU seconds (504 user and 117 system) and 5.2 minutes for 39 rows, all killed, with `JOBS=2` from an empty ccache on an 8-core machine shared with other jobs (65 % ccache hits). The earlier runner, with coverage counters and the product C++ levels, took 1,866 CPU seconds and 33 minutes in the same way, 784 of them in the three pacer builds | `/usr/bin/time -v make mutants BUILD=build JOBS=2` |
@@ -171,7 +179,7 @@ Every figure below was measured by `make test` in the test named, except where t
 ## Layout
 
 `make pnr` (outside CI) lays out the design unit by unit with the stock
-OpenROAD flow for ASAP7, because the whole block (302,783 cells in `make synth`) is far past
+OpenROAD flow for ASAP7, because the whole block (304,079 cells in `make synth`) is far past
 the 40,000 cells that the flow routes in a session. Every unit uses one
 configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/constraints.sdc`). `make pnr UNIT=rbl_regs` lays out one unit, and
