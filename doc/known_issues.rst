@@ -75,6 +75,12 @@ Missed targets and weaknesses
      - At the top level at most two beats are in flight. A beat's static features are final by F + 221, its post-RR comes with the next fiducial and its verdict within 256 cycles, so it leaves in the tick of the next allocation (the beat tracker page gives the numbers). A late search-back beat does not change this. ``top_inflight`` (in ``make regress``) checks it, and three slots in use are covered only at unit level by ``tracker_rr240`` and ``tree_latency``.
    * - Snippet write queue full
      - The W queue of the record writer's issue stage can never fill with four bursts outstanding, because at most three bursts owe W beats at once, so its cover point is waived in the coverage report.
+   * - Repeated enables in the record writer proof
+     - The formal harness of the record writer allows one rising ``ENABLE`` per ring, so the counts of records of earlier enables are proved only across a single enable. Many enables while a response is held are checked in simulation (``record_writer_reenable_many`` with 300 enables, ``top_ring_enable``) and by the writer's own assertions.
+   * - Head check of the top-level access model at an enable
+     - At every ``RING_HEAD`` move the access model checks that each slot passed was written and answered under the current enable. A burst whose address handshake comes after a rising ``ENABLE`` is taken as one of the new enable unless its address was already valid in the access phase of the enable write, so a stale burst accepted just after the enable could pass this check. It cannot make the check fail a correct head.
+   * - Known failure messages that the runner cannot tell apart
+     - The runner takes a listed test as a known failure only when every failure line matches its expected message. The top-level base test's line for too few verdicts and the settling count of ``signal_path_mains_change`` carry no failure marker, so they would pass unseen beside an expected spread failure. The expected messages of the listed ``make regress`` tests were written from the failure that this page names for each, and not all were checked on a run of the present runner.
 
 Checks not run
 --------------

@@ -161,7 +161,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | QRS sensitivity and positive predictivity, detector bench | 99.5 % each | 100 % and 100 % over 1,251 beats of the listed records, the paced record `qrs_stats_paced` included. Pulses in diastole, on T waves, in learning and without capture, and weak broad complexes, miss the target in 15 of the 20 `qrs_pacer_*` and `qrs_energy_spread` records (see the known issues) | `make regress`: `qrs_stats_*` (the 40 s `qrs_stats_*_short` records in `make test`); `make test`: `qrs_pacer_*`, `qrs_energy_spread` |
 | Pacer marks in muscle noise bursts of 100 µV RMS | none | none in the listed records, with power up to 8 kHz | `make regress`: `signal_path_pacer_false`, `signal_path_pacer_false_b`; `make test`: `pacer_wideband_*` |
 | QRS sensitivity and positive predictivity, paced records through the pacer path | 99.5 % each | 94.8 % and 99.3 % over 2,824 beats (ten paced records of 24 s at each of the eight filter settings, pacer detector and excision models, signal model alone, which the RTL signal path matches bit for bit in the excision tests); every miss is a broad complex (missed, see the known issues) | `make regress`: `signal_path_paced_sweep_00` to `signal_path_paced_sweep_07`; `make test`: `signal_path_paced_sweep_short` (84.0 % and 93.3 % over 50 beats) |
-| R-sync latency from the R apex at the modulator input | under 50 ms | 47.13 to 47.47 ms at 30 to 240 bpm (47.26 to 47.47 ms on narrow and 47.13 to 47.38 ms on wide complexes), 45.49 to 47.08 ms on the mixed record of `top_rsync_60_short`. Each of these tests fails on a pulse at 50 ms or later | `make test`: `qrs_apex_narrow_*`, `qrs_apex_wide_*`, `top_rsync_60_short`; `make regress`: `qrs_apex_mix_*`, `signal_path_rsync_*` |
+| R-sync latency from the R apex at the modulator input | under 50 ms | 47.13 to 47.47 ms at 30 to 240 bpm (47.26 to 47.47 ms on narrow and 47.13 to 47.38 ms on wide complexes), 45.49 to 47.08 ms on the mixed record of `top_rsync_60_short`, and 45.19 to 48.06 ms on the mixed records of `qrs_apex_mix_*` in `make regress`. Each of these tests fails on a pulse at 50 ms or later | `make test`: `qrs_apex_narrow_*`, `qrs_apex_wide_*`, `top_rsync_60_short`; `make regress`: `qrs_apex_mix_*`, `signal_path_rsync_*` |
 | R-sync jitter | one tick | 0.22 ms on narrow complexes, 1.58 ms on the mixed record of `top_rsync_60_short`, 1.3 to 2.9 ms on the mixed records of `make regress` (missed, see the known issues) | `make test`: `qrs_apex_narrow_low_noise`, `top_rsync_60_short`; `make regress`: `qrs_apex_mix_*`, `signal_path_rsync_*`, `top_rsync_60`, `top_rsync_120`, `top_rsync_240` |
 | Verdict after the beat's last feature | 256 cycles | 224 cycles with budget-edge models swapped during 240 ms RR and AXI stalls, 47 cycles with random accepted models | `top_budget_edge`, `top_budget_random`, `tree_latency` |
 | Decimator delay | 9 ms for the CIC and FIR stages | 8.81 ms, the group delay of the linear-phase CIC and FIR tables, computed by `scripts/design_fir.py` (not measured), plus exactly 4.0 ms (32,768 cycles) in the excision delay line | |
