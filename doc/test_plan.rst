@@ -883,8 +883,9 @@ the test they were first given, although a cheaper test also kills them:
 (5.0 s) kills M32 and M33. Every row is killed by a unit test, so no row needs
 a top-level or signal-path test.
 
-The table gives the CPU seconds (user plus system) of each row's test on the
-unchanged RTL, and of the build and the test in its copy. They were measured
+Row M42 is not in the table, because the line that it was drawn on is no
+longer in the design. The table gives the CPU seconds (user plus system) of
+each row's test on the unchanged RTL, and of the build and the test in its copy. They were measured
 by ``make mutants BUILD=build JOBS=2`` from an empty ccache on an 8-core
 machine shared with other jobs. A first copy of a bench builds the bench from
 scratch, and M26 changes the model header.
@@ -1184,14 +1185,6 @@ scratch, and M26 changes the model header.
    * - M41
      - ``rbl_record_issue.sv``
      - data
-     - ``record_writer_snippet_enable``
-     - 1.5
-     - 6.9
-     - 2.4
-     - killed
-   * - M42
-     - ``rbl_record_issue.sv``
-     - control
      - ``record_writer_snippet_enable``
      - 1.5
      - 6.9

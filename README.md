@@ -295,7 +295,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_qrs_front` (QRS detector) | 13,018 | 1,767 | 84.1 / 84.6 ns | 72.1 / 19.6 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_front` |
 | `rbl_qrs_timing` (QRS detector) | 12,845 | 2,029 | 47.3 / 47.8 ns | 74.4 / 15.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_timing` |
 | `rbl_pacer_detector` | 15,998 | 2,015 | 80.1 / 82.8 ns | 69.2 / 16.0 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_pacer_detector` |
-| `rbl_decimator` | 42,316 | 7,952 | 83.9 / 84.4 ns | 71.1 / 12.9 ps | 1,769 | routed, 0 DRC | bc763b7 | `make pnr UNIT=rbl_decimator` |
+| `rbl_decimator` | 42,368 | 7,961 | 83.9 / 84.4 ns | 76.6 / 4.1 ps | 1,319 | routed, 0 DRC | c302978 | `make pnr UNIT=rbl_decimator` |
 | `rbl_lifting_engine` | 6,491 | 21,519 | 47.8 / 48.0 ns | 46.9 / 8.9 ps | 2,906 | routed, 0 DRC | 4b8c336 | `make pnr UNIT=rbl_lifting_engine` |
 | `rbl_beat_tracker` | 35,885 | 5,710 | 47.0 / 47.7 ns | 78.3 / 13.3 ps | 2,063 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_beat_tracker` |
 | `rbl_tree_engine` (reduced) | 25,198 | 3,574 | 82.8 / 84.0 ns | 73.5 / 19.3 ps | 4,694 | routed, 0 DRC | 64df345 | `make pnr UNIT=rbl_tree_engine` |
