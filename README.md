@@ -174,7 +174,7 @@ Every figure below was measured by `make test` in the test named, except where t
 | Top-level testbench build | | 602 CPU seconds with coverage counting and 258 without, from an empty ccache with `JOBS=2`, against 698 and 355 without link-time optimisation, on the same loaded machine | `make tb TB=tb_top` |
 | `make mutants` time | | 622 CPU seconds (504 user and 117 system) and 5.2 minutes for 39 rows, all killed, with `JOBS=2` from an empty ccache on an 8-core machine shared with other jobs (65 % ccache hits). The earlier runner, with coverage counters and the product C++ levels, took 1,866 CPU seconds and 33 minutes in the same way, 784 of them in the three pacer builds | `/usr/bin/time -v make mutants BUILD=build JOBS=2` |
 | `make test` time | 10 minutes on 8 cores | 27 minutes (1,636 s) and 4,772 CPU seconds (3,684 in tests, 1,088 in builds) for 266 tests, 250 passed and 16 known failures, with `JOBS=6` on the eight cores while two unit layouts ran on three and two of them, inside a whole `.ci/run` of 1af5564 from a clean clone with an empty HOME (missed, see the known issues). That whole run took 31 minutes and 5,610 CPU seconds (5,390 user and 219 system), 258 checks passed and 0 failed | `JOBS=6 /usr/bin/time -v bash .ci/run` |
-| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 5,348 CPU seconds (5,135 user and 213 system) and 48.1 minutes under `taskset -c 0,1`, from a clean clone of dbbb301 with an empty HOME, 258 checks passed and 0 failed. Of the total, `make test` took 2,557 s of wall time and 4,574 CPU seconds (3,574 in tests, 1,000 in builds), `make mutants` 293 s, `make formal` 17 s and lint, elab and coverage 11 s together. A unit layout ran on four of the other six cores during the run. The run of 64df345, made while two layouts filled the memory and the swap, took 10,416 CPU seconds and 93.5 minutes | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
+| Whole `.ci/run` | 9,000 CPU seconds, and 100 minutes under `taskset -c 0,1` | 5,348 CPU seconds (5,135 user and 213 system) and 48.1 minutes under `taskset -c 0,1`, from a clean clone of dbbb301 with an empty HOME, 258 checks passed and 0 failed. Of the total, `make test` took 2,557 s of wall time and 4,574 CPU seconds (3,574 in tests, 1,000 in builds), `make mutants` 293 s, `make formal` 17 s and lint, elab and coverage 11 s together. A unit layout ran on four of the other six cores during the run. The run of 64df345, made while two layouts filled the memory and the swap, took 10,416 CPU seconds and 93.5 minutes. The latest tree was not timed under `taskset -c 0,1`. Its run from a clean clone of b05bcad with an empty HOME and `JOBS=3` (the mutant step read the table of 3f4868c, the only later change to `rtl`, `dv` or `scripts`), on the eight cores while a unit layout and `make gates` ran beside it, took 7,384 CPU seconds (7,107 user and 277 system) and 41.3 minutes, 274 checks passed and 0 failed, of which `make test` took 2,256 s of wall time and 6,335 CPU seconds (5,159 in tests, 1,176 in builds) for 282 tests, 266 passed and 16 known failures | `taskset -c 0,1 /usr/bin/time -v bash .ci/run` |
 
 ## Layout
 
@@ -285,7 +285,7 @@ The two-flop reset synchronizer is left to the top level.
 | `rbl_regs` | 4,699 | 890 | 47.3 / 47.8 ns | 61.5 / 18.5 ps | 2,104 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_regs` |
 | `rbl_rhythm` | 5,258 | 1,037 | 84.2 / 84.6 ns | 71.3 / 18.1 ps | 237 | routed, 0 DRC | 1fda4ef | `make pnr UNIT=rbl_rhythm` |
 | `rbl_signal_quality` | 10,255 | 1,396 | 83.5 / 84.3 ns | 71.9 / 16.8 ps | 718 | routed, 0 DRC | 5284330 | `make pnr UNIT=rbl_signal_quality` |
-| `rbl_record_writer` | 23,332 | 3,844 | 46.8 / 47.7 ns | 55.3 / 13.0 ps | 7,139 | routed, 0 DRC | c97be3c | `make pnr UNIT=rbl_record_writer` |
+| `rbl_record_writer` | 23,253 | 3,830 | 46.8 / 47.6 ns | 52.8 / 13.9 ps | 7,141 | routed, 0 DRC | 06d9b55 | `make pnr UNIT=rbl_record_writer` |
 | `rbl_cond_engine` | 23,721 | 3,463 | 47.7 / 48.0 ns | 76.7 / 20.4 ps | 329 | routed, 0 DRC | 384dbe8, a22a52c | `make pnr UNIT=rbl_cond_engine` |
 | `rbl_qrs_output` (QRS detector) | 2,183 | 484 | 84.2 / 84.6 ns | 77.3 / 21.1 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_output` |
 | `rbl_qrs_span` (QRS detector) | 2,184 | 260 | 46.5 / 47.5 ns | 69.8 / 21.5 ps | | routed, 0 DRC | 37ba5df | `make pnr UNIT=rbl_qrs_span` |
@@ -308,18 +308,21 @@ was not recorded. The RTL column names the commit of the RTL and, where it
 differs, that of the constraint file (a22a52c introduced the reference pin,
 and every later commit has the constraint file of today).
 
-The layouts were made on several commits. The conditioning engine (384dbe8),
-the pacer detector and the QRS detector's children (37ba5df) have had no RTL
-change since, apart from types and functions added to the package that they
-do not use. The rhythm, signal quality and snippet reader units were laid out
-again on 1fda4ef for that reason and gave the same figures in every column.
-The beat tracker was laid out on 64df345, before five functions of it and of
-the lifting engine were rewritten to return once for coverage, and Yosys proved
-each changed module equal before and after the rewrite (`equiv_simple` and
-`equiv_induct`). The lifting engine was laid out again after the rewrite and
-gave the same figures in every column. The model store and the record writer changed later (the
-loader's drain and the ring busy bit), and their rows say what was laid out
-after that change.
+The layouts were made on several commits. The record writer (06d9b55), the
+decimator (c302978), the QRS decision stage (70f67c2) and the signal quality
+unit (5284330) were laid out on the RTL they have today, apart from the
+lead restore delay in the package, which only the signal quality unit uses.
+The conditioning engine (384dbe8), the pacer detector and the other children
+of the QRS detector (37ba5df) have had no RTL change since, apart from types,
+functions and constants added to the package that they do not use. The
+rhythm and snippet reader units were laid out again on 1fda4ef for that
+reason and gave the same figures in every column. The beat tracker was laid
+out on 64df345, before five functions of it and of the lifting engine were
+rewritten to return once for coverage, and Yosys proved each changed module
+equal before and after the rewrite (`equiv_simple` and `equiv_induct`). The
+lifting engine was laid out again after the rewrite and gave the same figures
+in every column. The model store (a956d52) and the register block (c97be3c)
+have the RTL of today.
 
 `make gates` (outside CI, after `make synth` with the same `BUILD`) checks the
 synthesized netlist in two simulations that run side by side.
