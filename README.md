@@ -348,25 +348,21 @@ prints the wall and CPU time of every step.
 
 | Step | Result | Wall time | CPU | Peak memory |
 | --- | --- | --- | --- | --- |
-| Icarus build of the reset check | built | 36 s | 27 s | 3.4 GB |
-| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 154 s | 94 s | 1.3 GB |
-| Yosys flattening and ABC mapping | 328,083 Yosys cells | 387 s | 341 s | 4.9 GB |
-| Verilator, with C++ functions split at 500 statements | 111 MB of C++ | 132 s | 133 s | 1.8 GB |
-| C++ compile on two jobs | built | 194 s | 260 s | 0.8 GB |
-| Top-level test `gates` | PASS, 9,939,542 cycles (1.21 s of ECG), the beat record equal to the reference model | 2,358 s | 2,334 s | 18 MB |
+| Icarus build of the reset check | built | 31 s | 32 s | 3.4 GB |
+| Reset check from X in Icarus | PASS, ID read back, 32 `mod_clk_o` periods in 512 cycles | 110 s | 103 s | 1.3 GB |
+| Yosys flattening and ABC mapping | 321,911 Yosys cells | 342 s | 365 s | 4.9 GB |
+| Verilator, with C++ functions split at 500 statements | 103 MB of C++ | 128 s | 134 s | 1.8 GB |
+| C++ compile on two jobs | built | 143 s | 261 s | 0.8 GB |
+| Top-level test `gates` | PASS, 9,939,542 cycles (1.21 s of ECG), two fiducials and two `rsync_o` pulses as in the model, the beat record equal to the reference model | 2,969 s | 2,950 s | 18 MB |
 
-The rows were measured by `make gates BUILD=build JOBS=2` under `nice -n 10`
-on the netlist of `make synth` for RTL 1fda4ef (302,783 cells, 75,601 um2,
-worst setup slack 9,404 ps and hold slack 0.0 ps at the slow corner; the
-synthesis took 546 s of wall time, 573 s of CPU and 6.1 GB), while unit
-layouts shared the eight cores. The whole `make gates` took 51 minutes and
-3,191 CPU seconds, and its largest process 5.0 GB. The reset check runs beside
-the flattening, so about 6.2 GB were in use together. The same test on the RTL
-gave the same two fiducials, one verdict and one record, and `rsync_o` rose in
-the same two cycles. The figures were taken with the script just before a
-comment and line wrap of its Verilator command, with the same flags. The later
-RTL changes (the loader's drain, the ring busy bit and the coverage rewrite of
-five functions) were not synthesized.
+The rows were measured by `make gates BUILD=build JOBS=2` under `nice -n 5`
+on the netlist of `make synth` for RTL a7c2601 (304,079 cells and 5,951 hold
+buffers, 310,010 cells in the netlist; the synthesis and hold repair took
+25.3 minutes of wall time and 5.7 GB), while unit layouts and the CI run shared
+the eight cores. The whole `make gates` took 59.7 minutes and 3,847 CPU
+seconds, and its largest process 5.0 GB. The reset check runs beside the
+flattening, so about 6.2 GB were in use together. The later commits change no
+RTL.
 
 ## Repository
 
