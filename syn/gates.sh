@@ -58,7 +58,7 @@ fail() {
 [[ -s $netlist ]] || fail "no netlist in $build/synth, run make synth BUILD=$build first"
 read_mark=$(dirname "$netlist")/1_1_yosys_canonicalize.rtlil
 [[ -e $read_mark ]] || read_mark=$netlist
-newer=$(find rtl syn/config.mk syn/constraints.sdc syn/hold.tcl -newer "$read_mark" \
+newer=$(find rtl syn/config.mk syn/constraints.sdc syn/hold.tcl syn/read_netlist.tcl -newer "$read_mark" \
   \( -name '*.sv' -o -name '*.f' -o -name '*.mk' -o -name '*.sdc' -o -name '*.tcl' \) | head -3 | tr '\n' ' ')
 [[ -z $newer ]] || fail "netlist older than $newer, run make synth BUILD=$build again"
 [[ -n ${FLOW_HOME:-} ]] || fail "FLOW_HOME is not set"

@@ -6,16 +6,7 @@ read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 read_lef $platform/lef/fakeram7_2048x39.lef
 read_lef $platform/lef/fakeram7_128x64.lef
 
-define_corners WC BC
-foreach lib $::env(WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIBS) {
-  read_liberty -corner BC $lib
-}
-read_verilog $::env(HOLD_NETLIST_IN)
-link_design rbl_top
-read_sdc $::env(RBL_ROOT)/syn/constraints.sdc
+source $::env(RBL_ROOT)/syn/read_netlist.tcl
 
 # Insert delay before every hold endpoint that the ideal clock leaves short. Placement is not
 # known here, so wires count as zero, and the unit layouts repair hold again after routing.
@@ -24,4 +15,4 @@ report_worst_slack -min -digits 1
 repair_timing -hold -hold_margin 0
 puts "hold: worst hold slack after repair"
 report_worst_slack -min -digits 1
-write_verilog $::env(HOLD_NETLIST_OUT)
+write_verilog $::env(HOLD_NETLIST)

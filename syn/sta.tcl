@@ -1,15 +1,6 @@
 # Timing of the synthesized netlist at the slow and fast corners
 
-define_corners WC BC
-foreach lib $::env(WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIBS) {
-  read_liberty -corner BC $lib
-}
-read_verilog $::env(STA_NETLIST)
-link_design rbl_top
-read_sdc $::env(RBL_ROOT)/syn/constraints.sdc
+source $::env(RBL_ROOT)/syn/read_netlist.tcl
 
 # Time data pins only, because the reset tree is not buffered before placement
 set endpoints [concat [all_registers -data_pins] [all_outputs]]

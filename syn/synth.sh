@@ -43,7 +43,7 @@ bc_libs=$(corner_libs BC)
 echo "synth: repairing hold at both corners"
 repaired=$(dirname "$netlist")/1_synth_hold.v
 rm -f "$repaired"
-WC_LIBS=$wc_libs BC_LIBS=$bc_libs HOLD_NETLIST_IN=$netlist HOLD_NETLIST_OUT=$repaired \
+WC_LIBS=$wc_libs BC_LIBS=$bc_libs NETLIST=$netlist HOLD_NETLIST=$repaired \
   openroad -exit -no_init "$root/syn/hold.tcl" > "$work/hold.log" 2>&1 \
   || { tail -30 "$work/hold.log"; echo "synth: hold repair failed"; exit 1; }
 [[ -s $repaired ]] || { echo "synth: no netlist after hold repair"; exit 1; }
@@ -53,7 +53,7 @@ grep -q "No hold violations found\|Inserted [0-9]* hold buffers" "$work/hold.log
 netlist=$repaired
 
 echo "synth: timing the netlist at the slow and fast corners"
-WC_LIBS=$wc_libs BC_LIBS=$bc_libs STA_NETLIST=$netlist sta -no_init -exit "$root/syn/sta.tcl" \
+WC_LIBS=$wc_libs BC_LIBS=$bc_libs NETLIST=$netlist sta -no_init -exit "$root/syn/sta.tcl" \
   > "$work/sta.log" 2>&1 || { tail -30 "$work/sta.log"; echo "synth: sta failed"; exit 1; }
 
 # Summarize cells, area, macros and the worst paths

@@ -372,5 +372,5 @@ RTL.
 | `dv/` | reference model, environment, unit and top-level testbenches, test lists, mutant table |
 | `doc/` | specification in reStructuredText |
 | `scripts/` | filter design, synthetic ECG, test runner, mutant runner |
-| `syn/` | elaboration script, RAM macro black boxes, synthesis configuration, constraints and timing script |
+| `syn/` | elaboration script, RAM macro black boxes, synthesis configuration, constraints, hold repair and timing scripts |
 | `sw/` | C register header |
