@@ -93,4 +93,4 @@ Checks not run
    * - ``make pnr`` on one tree
      - Every one of the nineteen parts (twelve units and the seven children of the QRS detector) is routed with no DRC violation and no negative setup or hold slack at both corners, but on several commits (the README's layout table gives each). The record writer (06d9b55), the decimator (c302978), the QRS decision stage (70f67c2), the signal quality unit (5284330), the register block (c97be3c) and the model store (a956d52) are laid out on the RTL they have today, apart from the lead restore delay in the package, which only the signal quality unit uses. The conditioning engine, the pacer detector and the other children of the QRS detector have had no RTL change since their rows, apart from package types, functions and constants that they do not use. The beat tracker was laid out before functions of it were rewritten for coverage, and the rewrite was proven equal on the front-end netlist, not laid out again. The lifting engine was laid out again after its rewrite (4b8c336) with the same figures. The model store and the tree engine are laid out at the reduced size, because at full size they synthesize to 50,547 and 80,566 cells. The largest layouts took 16.6 GB (the model store, 1 h 27 min on two cores) and 14.2 GB (the decimator, 1 h 25 min on three cores). A route of the record writer was stopped by the kernel when a decimator route and the hold repair of ``make synth`` ran beside it and memory ran out, and it was completed from its global route afterwards.
    * - ``make regress`` after the latest RTL changes
-     - The changes to the decimator's stop, the QRS detector's learning, the lead restore delay and the record writer's enables were followed by the CI tier and by the long QRS detector records of ``make regress`` (``dv/lists/regress/qrs_detector.txt``: the seven statistics records pass, and the four mixed R-sync records and ``qrs_pacer_mixed`` fail with their listed messages). The signal path, excision and top-level lists of ``make regress`` were not run on them.
+     - The changes to the decimator's stop, the QRS detector's learning, the lead restore delay and the record writer's enables were followed by the CI tier and by the long QRS detector records of ``make regress`` and by three lists of ``make regress``. In ``dv/lists/regress/qrs_detector.txt`` the seven statistics records pass, and the four mixed R-sync records and ``qrs_pacer_mixed`` fail with their listed messages. In ``dv/lists/regress/signal_path.txt`` and ``dv/lists/regress/excision.txt`` 26 tests pass and the 17 listed ones fail with their listed messages. The top-level list of ``make regress`` was not run on them.
