@@ -80,7 +80,7 @@ Missed targets and weaknesses
    * - Head check of the top-level access model at an enable
      - At every ``RING_HEAD`` move the access model checks that each slot passed was written and answered under the current enable. A burst whose address handshake comes after a rising ``ENABLE`` is taken as one of the new enable unless its address was already valid in the access phase of the enable write, so a stale burst accepted just after the enable could pass this check. It cannot make the check fail a correct head.
    * - Known failure messages that the runner cannot tell apart
-     - The runner takes a listed test as a known failure only when every failure line matches its expected message. The top-level base test's line for too few verdicts and the settling count of ``signal_path_mains_change`` carry no failure marker, so they would pass unseen beside an expected spread failure. The expected messages of the listed ``make regress`` tests were written from the failure that this page names for each, and not all were checked on a run of the present runner.
+     - The runner takes a listed test as a known failure only when every failure line matches its expected message. The top-level base test's line for too few verdicts and the settling count of ``signal_path_mains_change`` carry no failure marker, so they would pass unseen beside an expected spread failure. The expected messages of the listed top-level ``make regress`` tests (``top_rsync_30`` to ``top_rsync_240``) were written from the failure that this page names for them and were not checked on a run of the present runner.
 
 Checks not run
 --------------
